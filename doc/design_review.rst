@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and had only the requirements and
+the plan. They worked concrete cases through it and reported faults they could show. A second reading of the
+plan against the requirements added cases S1 to S6. Each row gives the failing case, its severity, the fix
+taken into the design, and the test or run that covers it. Where the covering test waits for a feature that
+is not built yet, the row says which.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - A warm retrain loses a flit holding W3 of a four-beat write. Aborting AXI on any link loss answers
+       SLVERR, then replay delivers W3 as the first beat of the next burst.
+     - high
+     - AXI traffic is aborted only at a cold link-up. A warm retrain keeps trackers, queues and replay
+       contents. A die that gives up goes cold itself.
+     - Waits for the AXI bridge and replay: bursts across a forced warm retrain with a lost flit complete
+       OKAY, and a peer reset with 32 reads and 32 writes outstanding completes all with SLVERR in order.
+   * - R2
+     - Reservations rewritten on one die while a class holds 84 entries, then carried by a retrain: reloading
+       gives 128 free with 84 held, and keeping counts gives a pool of -20.
+     - high
+     - Credit configuration takes effect only at a cold link-up. A write at any other time is held as pending
+       and shown in status.
+     - Register writes are held pending in this release. The test with a stalled class and a warm retrain
+       waits for the AXI bridge.
+   * - R3
+     - At N equal to the trained minimum, a full-rate stream, credit link messages, control flits and markers
+       push beats past the transmit figure, so latency is N+1 to N+16.
+     - high
+     - Latency bounds are true worst cases per width. Stream acceptance needs a queue slot, a credit and room
+       in a guaranteed share. Link messages and control flits never displace the share.
+     - Waits for deterministic mode: use case one at N equal to the minimum with a saturating stream and
+       reverse traffic, at each width.
+   * - R4
+     - In deterministic mode a saturating stream fills every flit, so AXI R, B and coherence responses never
+       get a slot.
+     - medium
+     - The stream owns a guaranteed share per flit and the rest goes to the weighted arbiter (see S6 for its
+       limit).
+     - Waits for deterministic mode: the R3 run checks progress of reverse reads and coherence responses.
+   * - R5
+     - A marker falls just before a sync, ping or echo flit. A stamp taken before marker insertion puts the
+       slave one cycle behind.
+     - high
+     - Stamps are taken at lane boundaries, after control words on transmit and after deskew on receive.
+       ``ag_lane`` announces each marker a flit ahead.
+     - Ping and echo stamps now: the launch-prediction assertion in the flit unit and the round trip
+       checked at every width. The forced marker into sync flits waits for time sync.
+   * - R6
+     - A slave die resets and accepts stream beats before the sync, so their due times are in an unrelated
+       time base, and a beat replayed 40,000 cycles late looks early in a 16-bit compare.
+     - high
+     - Acceptance stays closed after every link-up until the sync is acknowledged. Due times are 32 bits.
+       Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
+       once and counted.
+     - Waits for deterministic mode: die reset of slave and master with the stream running, and a retrain
+       with a lost stream flit.
+   * - R7
+     - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
+       per-die setting unknown to the far side.
+     - high
+     - N and mode belong to the sending die. Each stream message carries its due time and deterministic flag.
+       A decrease closes acceptance for old minus new cycles.
+     - Waits for deterministic mode: N raised and lowered and mode toggled under traffic.
+   * - R8
+     - Four AR messages per flit at x16: the fourth is still being extracted when beat 0 of the flit after
+       next overwrites its buffer.
+     - high
+     - Three receive flit buffers. The sequence verdict comes from the header as beat 0 arrives, and only the
+       CRC verdict gates extraction.
+     - Back-to-back flits with the maximum message count at x16, x8 and x4, using one-slot coherence
+       messages, checked by the reference model and the wire monitor.
+   * - R9
+     - At x4 the nak waits up to 15 cycles for a header and the sender up to 15 more for a flit to end,
+       beyond the round trip plus 8 cycles.
+     - high
+     - The nak goes out at once as a one-cycle nak word on all active lanes. The reported round trip is the
+       flit round trip at the current width.
+     - Nak word insertion and detection in the lane testbench. The replay start budget waits for replay.
+   * - R10
+     - Mixed traffic at x16 owes credits for several classes on most flits. A credit link message sent first
+       cuts data beats per flit from three to two.
+     - medium
+     - The header carries one class per flit, the most owed first. A credit link message goes only into a
+       spare slot, or when an owed count nears the far limit.
+     - Stream goodput at x16 against the rate table now. Mixed AXI and stream goodput waits for the AXI
+       bridge.
+   * - R11
+     - A cap of four messages per flit at every width leaves flits of one-slot messages 27% full at x8 and x4.
+     - medium
+     - The cap is the flit's cycle count at its packing width (4, 8 or 15). A flit replayed at a wider width
+       is followed by idle flits.
+     - One-slot message rate per width. The retrain from x4 to x16 during replay waits for replay.
+   * - R12
+     - N = 24 was claimed reachable on short wires from a no-load figure, but a 96 UI spread gives a
+       three-word deskew wait on nearly every retrain.
+     - medium
+     - The claim is dropped. The specification gives the trained minimum per width as a worst-case bound.
+     - Waits for deterministic mode: use case one records the trained minimum per retrain.
+   * - S1
+     - Write data accepted by the memory ahead of its address survives a cold link-up that flushes the
+       address, so every later write pairs with the previous write's data.
+     - high
+     - The manager port presents a burst's W beats only after its AW has been presented, and keeps that
+       AWVALID asserted through a cold link-up.
+     - Waits for the AXI bridge: a memory holding AWREADY low while taking W early, with a peer reset.
+   * - S2
+     - One lost link-up message leaves one die cold-started and the other with its old sequence state, and a
+       warm link-up would not load credits.
+     - high
+     - A die keeps its cold flag until it commits, which needs the peer's link-up message and a good flit
+       with the up flag. It sets the up flag only while holding the peer's message, and sends payload only
+       after commit.
+     - Top-level test of a die reset with the link-up message lost on the sideband, and the replay message
+       model.
+   * - S3
+     - A nak word inserted after a sync flit was stamped delays its launch by a cycle, so beats take N+1 one
+       way and N-1 the other while counter agreement still passes.
+     - high
+     - Nak words are held from the stamping of a sync, ping or echo flit until its first word has launched.
+     - Nak hold in the lane testbench and the launch-prediction assertion now. The sync test waits for time
+       sync and replay.
+   * - S4
+     - A lost sync acknowledge leaves the master's stream closed, because the slave's acceptance is open and
+       control flits may be sent only while it is closed.
+     - high
+     - On a sync while acceptance is open, the slave closes acceptance, drains, acknowledges and reopens.
+     - Waits for time sync: corrupt the acknowledge flit and check the retry completes with exact latency.
+   * - S5
+     - A cold link-up drops the tail of a stream packet, and the next packet with the same TID and TDEST is
+       joined to its head on the output.
+     - high
+     - At a cold link-up an open output packet is ended by a TLAST beat with TKEEP zero, counted as aborted,
+       and the input drops the rest of a cut packet through its TLAST.
+     - Top-level die reset tests under stream traffic with packet checks in the reference model.
+   * - S6
+     - A stream share of three beats fills all 15 slots of a flit, so every other class in that direction
+       waits while the stream runs.
+     - medium
+     - The share register accepts one or two beats. A write of three or more is refused with an error status.
+     - Waits for deterministic mode: write three, check the refusal, and run reverse traffic at share two.
