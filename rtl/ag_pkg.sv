@@ -214,9 +214,12 @@ package ag_pkg;
 
   // per-lane scrambler, x^23 + x^18 + 1, reset at every marker
   localparam int unsigned ScrW = 23;
+  // lane numbers stay below 32, so only the low bits of the argument are read
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [ScrW-1:0] scr_seed(input int unsigned lane);
-    return 23'h2AAAAA ^ (23'(lane) << 8);
+    return 23'h2AAAAA ^ (23'(lane[LaneIdxW-1:0]) << 8);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // WIDTH AND LANE MAP
   typedef enum logic [1:0] {
@@ -264,7 +267,7 @@ package ag_pkg;
   localparam int unsigned RxBufDepth = 128;
   localparam int unsigned RxBufAw = 7;
   localparam logic [CreditW-1:0] DefReserved = 8'd4;
-  localparam logic [CreditW-1:0] DefCap = 8'd64;
+  localparam logic [CreditW-1:0] DefCap = 8'd92;  // the whole pool: one class at full rate on long wires needs about 95 entries
 
   // LINK STATES
   typedef enum logic [3:0] {
@@ -312,6 +315,9 @@ package ag_pkg;
   localparam logic [11:0] RegCntTimeout = 12'h114;
   localparam logic [11:0] RegCntLate = 12'h118;
   localparam logic [11:0] RegCntDropped = 12'h11C;
+  localparam logic [11:0] RegCntAborted = 12'h120;
+  localparam logic [11:0] RegCntCohLost = 12'h124;
+  localparam logic [11:0] RegCntSbDrop = 12'h128;
   localparam logic [11:0] RegCntMarker0 = 12'h140;  // physical lane p at 0x140 + 4p
   localparam logic [11:0] RegTimeLo = 12'h200;
   localparam logic [11:0] RegTimeHi = 12'h204;

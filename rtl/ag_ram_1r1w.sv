@@ -1,0 +1,78 @@
+// Register-file wrapper with one read and one write port.
+module ag_ram_1r1w #(
+    parameter int unsigned Depth = 128,
+    parameter int unsigned Width = 640
+) (
+    input  logic                     clk_i,
+    input  logic                     wr_en_i,
+    input  logic [$clog2(Depth)-1:0] wr_addr_i,
+    input  logic [        Width-1:0] wr_data_i,
+    input  logic                     rd_en_i,
+    input  logic [$clog2(Depth)-1:0] rd_addr_i,
+    output logic [        Width-1:0] rd_data_o
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroW = 64;
+  localparam int unsigned FlopLimit = 4096;
+
+  if (Depth == MacroDepth && Width % MacroW == 0) begin : g_macro
+    localparam int unsigned NumMacros = Width / MacroW;
+
+    logic [Width-1:0] macro_data;
+    logic [Width-1:0] hold_q;
+    logic             fresh_q;
+
+    for (genvar m = 0; m < NumMacros; m++) begin : g_bank
+      fakeregfile_128x64 u_rf (
+          .rclk     (clk_i),
+          .ren_in   (rd_en_i),
+          .raddr_in (rd_addr_i),
+          .rdata_out(macro_data[m*MacroW+:MacroW]),
+          .wclk     (clk_i),
+          .wen_in   (wr_en_i),
+          .waddr_in (wr_addr_i),
+          .wdata_in (wr_data_i[m*MacroW+:MacroW]),
+          .wmask_in ({MacroW{1'b1}})
+      );
+    end
+
+    // Hold the last read here because the macro output is only defined the cycle after a read.
+    always_ff @(posedge clk_i) begin
+      fresh_q <= rd_en_i;
+      if (fresh_q) begin
+        hold_q <= macro_data;
+      end
+    end
+
+    assign rd_data_o = fresh_q ? macro_data : hold_q;
+
+  end else if (Depth * Width <= FlopLimit) begin : g_flops
+    logic [Width-1:0] mem_q     [Depth];
+    logic [Width-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else begin : g_unsupported
+    $error("ag_ram_1r1w has no mapping for this size");
+  end
+
+  // ASSERTIONS
+  // the wrapper has no reset, so the checks run from time zero
+  `AG_ASSERT(ControlKnown, !$isunknown({wr_en_i, rd_en_i}), clk_i, 1'b1)
+  `AG_ASSERT(WrAddrKnown, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, 1'b1)
+  `AG_ASSERT(RdAddrKnown, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, 1'b1)
+  `AG_ASSERT(NoSameAddress, !(wr_en_i && rd_en_i && wr_addr_i == rd_addr_i), clk_i, 1'b1)
+
+endmodule
