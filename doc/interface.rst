@@ -318,7 +318,7 @@ Classes, credits and ordering
 
 Each die's receive buffer holds 128 messages of any class. A credit is one entry. The sender keeps a mirror
 of the far buffer per class: reserved credits (default 4) and use of a shared pool (default 128 minus the sum
-of the reservations) under a per-class cap (default 64). A message takes a reserved credit first and a shared
+of the reservations) under a per-class cap (default 92, the whole default pool). A message takes a reserved credit first and a shared
 one otherwise. A request-class message may take a shared credit only while at least two pool entries are free,
 so that one further entry always stays free for a response (the bubble rule). Response classes are 3, 4 and 8.
 Credits returned refill the class's shared use first and its reservation after. The advertisement
@@ -374,7 +374,7 @@ Control words are sent unscrambled on every active lane in the same cycle. Bits 
      - inverted physical lane
 
 Markers with the flit-mode bit set go out only immediately before the first word of a flit, at the first flit
-boundary once at least ``AM_INTERVAL`` cycles (register, default 4096) have passed since the previous marker.
+boundary once at least ``AM_INTERVAL`` cycles (register, default 4096), not counting nak words, have passed since the previous marker.
 The word after such a marker is always the first word of a flit. A nak word may go out between any two words.
 Each control word delays the flit stream by one cycle. A receiver takes a cycle as a control word when more
 than half of the active lanes carry a control code.

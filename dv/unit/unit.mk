@@ -1,0 +1,56 @@
+# UNIT TESTBENCHES
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+UNIT_BUILD ?= $(BUILD)/unit
+UNIT_SRC := $(wildcard rtl/*.sv rtl/*.svh dv/models/*.sv)
+UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+  -Irtl -y rtl -y dv/models rtl/ag_pkg.sv
+UNIT_PLUSARGS := +verilator+rand+reset+2
+
+# bench:test:seed
+UNIT_RXBUF_TESTS := rxbuf:random:1 rxbuf:random:7 rxbuf:fill:2 rxbuf:stall:3 rxbuf:same_cycle:4 rxbuf:flush:5 \
+  rxbuf:free_list:6 rxbuf:reset:8
+UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:15 lane:marker_err:16 lane:nak:17 \
+  lane:relock:18 lane:reset:19 lane:marker_loss:20
+
+.PHONY: test-unit test-unit-rxbuf test-unit-lane
+
+$(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv $(UNIT_SRC)
+	mkdir -p $(UNIT_BUILD)/rxbuf
+	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/rxbuf --top-module ag_rxbuf_tb -o Vag_rxbuf_tb $<
+
+$(UNIT_BUILD)/lane/Vag_lane_tb: dv/unit/lane/ag_lane_tb.sv $(UNIT_SRC)
+	mkdir -p $(UNIT_BUILD)/lane
+	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/lane --top-module ag_lane_tb -o Vag_lane_tb $<
+
+# A run that ends without its own PASS line counts as failed, which covers a design assertion stopping the
+# simulation.
+define unit_run
+@pass=0; fail=0; \
+for item in $(1); do \
+  bench=$${item%%:*}; rest=$${item#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
+  log=$(UNIT_BUILD)/$$bench/$$name-$$seed.log; \
+  $(UNIT_BUILD)/$$bench/Vag_$${bench}_tb +test=$$name +seed=$$seed +verilator+seed+$$seed $(UNIT_PLUSARGS) \
+    >$$log 2>&1; status=$$?; \
+  line=$$(grep -m 1 -E '^(PASS|FAIL) ' $$log); \
+  if [[ $$status -eq 0 && $$line == PASS* ]] && ! grep -q '^%Error' $$log; then \
+    echo "$$line"; pass=$$((pass + 1)); \
+  else \
+    [[ $$line == FAIL* ]] || \
+      line="FAIL $${bench}_$$name seed=$$seed exit=$$status: $$(grep -m 1 -E '%Error|ERROR' $$log)"; \
+    echo "$$line"; fail=$$((fail + 1)); \
+  fi; \
+done; \
+echo "$$pass passed, $$fail failed"; \
+test $$fail -eq 0
+endef
+
+test-unit-rxbuf: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb
+	$(call unit_run,$(UNIT_RXBUF_TESTS))
+
+test-unit-lane: $(UNIT_BUILD)/lane/Vag_lane_tb
+	$(call unit_run,$(UNIT_LANE_TESTS))
+
+test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb
+	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS))

@@ -1,0 +1,238 @@
+// Lane striping, scrambling, control words, alignment, deskew and lane mapping.
+`include "ag_assert.svh"
+
+module ag_lane
+  import ag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // CONFIGURATION FROM AG_TRAIN
+    input lane_mode_e        mode_i,
+    input width_e            width_i,
+    input lane_map_t         tx_map_i,           // logical to own TX physical lane
+    input lane_map_t         rx_map_i,           // logical to peer TX physical lane
+    input logic              rx_reverse_i,       // peer TX lane p arrives on RX lane 17-p
+    input logic       [15:0] am_interval_i,
+    input logic       [ 7:0] pattern_err_max_i,
+    input logic              pattern_clear_i,    // restart the pattern checkers
+
+    // PHYSICAL LANES
+    output logic [NumLanes-1:0][LaneW-1:0] lane_tx_o,
+    input  logic [NumLanes-1:0][LaneW-1:0] lane_rx_i,
+
+    // TRANSMIT BEATS FROM AG_FLIT
+    input  logic [BeatW-1:0] tx_beat_i,
+    input  logic             tx_beat_valid_i,
+    input  logic             tx_beat_sof_i,       // beat 0 of a flit
+    output logic             tx_beat_ready_o,
+    output logic             tx_marker_notice_o,  // a marker precedes the next flit start
+    output logic             tx_flit_launch_o,    // first word of a flit on lane_tx_o
+    input  logic             tx_nak_req_i,
+    input  logic [ SeqW-1:0] tx_nak_seq_i,
+    input  logic             tx_nak_hold_i,       // defer nak words
+    output logic             tx_nak_sent_o,
+
+    // RECEIVE BEATS TO AG_FLIT
+    output logic [BeatW-1:0] rx_beat_o,
+    output logic             rx_beat_valid_o,
+    output logic             rx_beat_sof_o,
+    output logic             rx_flit_arrive_o,  // first word of a flit leaves deskew
+    output logic             rx_nak_valid_o,
+    output logic [ SeqW-1:0] rx_nak_seq_o,
+
+    // TRAINING RESULTS TO AG_TRAIN
+    output logic [NumLanes-1:0] rx_pattern_good_o,  // per RX physical lane
+    output logic [NumLanes-1:0][LaneIdxW-1:0] rx_pattern_lane_o,  // lane number heard on it
+    output logic rx_locked_o,  // all active lanes aligned and deskewed
+    output logic rx_flit_mode_o,  // peer has switched to flits
+    output logic [NumLanes-1:0] rx_marker_err_o  // pulse per RX physical lane
+);
+  // CONFIGURATION REGISTERS
+  lane_mode_e        mode_q;
+  lane_mode_e        mode_last_q;
+  width_e            width_q;
+  logic       [15:0] am_interval_q;
+  logic       [ 7:0] pattern_err_max_q;
+  logic              pattern_clear_q;
+  logic [NumLanes-1:0][MaxActive-1:0] tx_sel_q, tx_sel_d;
+  logic [NumLanes-1:0][LaneIdxW-1:0] tx_logical_q, tx_logical_d;
+  logic [NumLanes-1:0] tx_active_q, tx_active_d;
+  logic [MaxActive-1:0][NumLanes-1:0] rx_sel_q, rx_sel_d;
+  logic [NumLanes-1:0][LaneIdxW-1:0] rx_expect_q, rx_expect_d;
+  logic [NumLanes-1:0] rx_active_q, rx_active_d;
+
+  // static lane selects, one-hot per lane
+  always_comb begin
+    logic [LaneIdxW-1:0] rx_lane;
+    tx_sel_d     = '0;
+    tx_logical_d = '0;
+    rx_sel_d     = '0;
+    rx_expect_d  = '0;
+    for (int l = 0; l < MaxActive; l++) begin
+      rx_lane = rx_reverse_i ? LaneIdxW'(NumLanes - 1) - rx_map_i[l] : rx_map_i[l];
+      for (int p = 0; p < NumLanes; p++) begin
+        if ((l < width_lanes(width_i)) && (tx_map_i[l] == LaneIdxW'(p))) begin
+          tx_sel_d[p][l] = 1'b1;
+          tx_logical_d[p] |= LaneIdxW'(l);
+        end
+        if ((l < width_lanes(width_i)) && (rx_lane == LaneIdxW'(p))) begin
+          rx_sel_d[l][p] = 1'b1;
+          rx_expect_d[p] |= LaneIdxW'(l);
+        end
+      end
+    end
+    for (int p = 0; p < NumLanes; p++) begin
+      tx_active_d[p] = |tx_sel_d[p];
+      rx_active_d[p] = 1'b0;
+      for (int l = 0; l < MaxActive; l++) begin
+        rx_active_d[p] |= rx_sel_d[l][p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q            <= LANE_OFF;
+      mode_last_q       <= LANE_OFF;
+      width_q           <= WIDTH_X4;
+      am_interval_q     <= '0;
+      pattern_err_max_q <= '0;
+      pattern_clear_q   <= 1'b0;
+      tx_sel_q          <= '0;
+      tx_logical_q      <= '0;
+      tx_active_q       <= '0;
+      rx_sel_q          <= '0;
+      rx_expect_q       <= '0;
+      rx_active_q       <= '0;
+    end else begin
+      mode_q            <= mode_i;
+      mode_last_q       <= mode_q;
+      width_q           <= width_i;
+      am_interval_q     <= am_interval_i;
+      pattern_err_max_q <= pattern_err_max_i;
+      pattern_clear_q   <= pattern_clear_i;
+      tx_sel_q          <= tx_sel_d;
+      tx_logical_q      <= tx_logical_d;
+      tx_active_q       <= tx_active_d;
+      rx_sel_q          <= rx_sel_d;
+      rx_expect_q       <= rx_expect_d;
+      rx_active_q       <= rx_active_d;
+    end
+  end
+
+  // TRANSMIT
+  ag_lane_tx u_tx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mode_i            (mode_q),
+      .width_i           (width_q),
+      .lane_sel_i        (tx_sel_q),
+      .lane_logical_i    (tx_logical_q),
+      .lane_active_i     (tx_active_q),
+      .am_interval_i     (am_interval_q),
+      .lane_tx_o         (lane_tx_o),
+      .tx_beat_i         (tx_beat_i),
+      .tx_beat_valid_i   (tx_beat_valid_i),
+      .tx_beat_sof_i     (tx_beat_sof_i),
+      .tx_beat_ready_o   (tx_beat_ready_o),
+      .tx_marker_notice_o(tx_marker_notice_o),
+      .tx_flit_launch_o  (tx_flit_launch_o),
+      .tx_nak_req_i      (tx_nak_req_i),
+      .tx_nak_seq_i      (tx_nak_seq_i),
+      .tx_nak_hold_i     (tx_nak_hold_i),
+      .tx_nak_sent_o     (tx_nak_sent_o)
+  );
+
+  // RECEIVE ALIGNMENT PER PHYSICAL LANE
+  logic                           linked_modes;
+  logic                           align_restart;
+  logic [NumLanes-1:0][LaneW-1:0] aligned_word;
+  logic [NumLanes-1:0]            aligned;
+
+  // ALIGN and FLIT share one alignment, so the delay stays fixed across that change
+  assign linked_modes  = ((mode_q == LANE_ALIGN) || (mode_q == LANE_FLIT)) &&
+                         ((mode_last_q == LANE_ALIGN) || (mode_last_q == LANE_FLIT));
+  assign align_restart = (mode_q != mode_last_q) && !linked_modes;
+
+  for (genvar p = 0; p < NumLanes; p++) begin : gen_rx
+    ag_lane_rx u_rx (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .lane_i           (lane_rx_i[p]),
+        .mode_i           (mode_q),
+        .restart_i        (align_restart),
+        .pattern_clear_i  (pattern_clear_q && (mode_q == LANE_PATTERN)),
+        .expect_lane_i    (rx_expect_q[p]),
+        .pattern_err_max_i(pattern_err_max_q),
+        .word_o           (aligned_word[p]),
+        .aligned_o        (aligned[p]),
+        .pattern_good_o   (rx_pattern_good_o[p]),
+        .pattern_lane_o   (rx_pattern_lane_o[p])
+    );
+  end
+
+  // DESKEW
+  logic                           deskew_run;
+  logic                           deskew_restart;
+  logic [NumLanes-1:0][LaneW-1:0] deskew_word;
+  logic                           deskew_valid;
+  logic [         6:0]            deskew_count;
+
+  assign deskew_run = ((mode_q == LANE_ALIGN) || (mode_q == LANE_FLIT)) && !align_restart;
+
+  ag_lane_deskew u_deskew (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (deskew_run),
+      .restart_i    (deskew_restart),
+      .lane_active_i(rx_active_q),
+      .lane_expect_i(rx_expect_q),
+      .word_i       (aligned_word),
+      .aligned_i    (aligned),
+      .word_o       (deskew_word),
+      .valid_o      (deskew_valid),
+      .count_o      (deskew_count)
+  );
+
+  // UNMAP, CONTROL WORDS AND BEATS
+  ag_lane_destripe u_destripe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .width_i      (width_q),
+      .am_interval_i(am_interval_q),
+      .lane_sel_i   (rx_sel_q),
+      .word_i       (deskew_word),
+      .valid_i      (deskew_valid),
+      .count_i      (deskew_count),
+      .restart_o    (deskew_restart),
+      .locked_o     (rx_locked_o),
+      .flit_mode_o  (rx_flit_mode_o),
+      .beat_o       (rx_beat_o),
+      .beat_valid_o (rx_beat_valid_o),
+      .beat_sof_o   (rx_beat_sof_o),
+      .flit_arrive_o(rx_flit_arrive_o),
+      .nak_valid_o  (rx_nak_valid_o),
+      .nak_seq_o    (rx_nak_seq_o),
+      .marker_err_o (rx_marker_err_o)
+  );
+
+  // ASSERTIONS
+  for (genvar p = 0; p < NumLanes; p++) begin : gen_map_check
+    `AG_ASSERT(TxMapOneToOne, deskew_run |-> $onehot0(tx_sel_q[p]))
+  end
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NumLanes; p++) begin : gen_rx_map_check
+    logic [MaxActive-1:0] column;
+    for (genvar l = 0; l < MaxActive; l++) begin : gen_column
+      assign column[l] = rx_sel_q[l][p];
+    end
+    `AG_ASSERT(RxMapOneToOne, deskew_run |-> $onehot0(column))
+  end
+`endif
+  `AG_ASSERT(ValidWhenReady,
+             (mode_i == LANE_FLIT) && (mode_q == LANE_FLIT) && tx_beat_ready_o |-> tx_beat_valid_i)
+  `AG_ASSERT_KNOWN(LockedKnown, rx_locked_o)
+  `AG_ASSERT_KNOWN(ReadyKnown, tx_beat_ready_o)
+
+endmodule

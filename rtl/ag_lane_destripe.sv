@@ -1,0 +1,366 @@
+// Receive after deskew: lane unmap, control words, descrambling, beat assembly and lock.
+`include "ag_assert.svh"
+
+module ag_lane_destripe
+  import ag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input width_e width_i,
+    input logic [15:0] am_interval_i,
+    input logic [MaxActive-1:0][NumLanes-1:0] lane_sel_i,  // physical lane of each logical lane
+    input logic [NumLanes-1:0][LaneW-1:0] word_i,
+    input logic valid_i,
+    input logic [6:0] count_i,  // count of the deskew start marker
+    output logic restart_o,
+    output logic locked_o,
+    output logic flit_mode_o,
+    output logic [BeatW-1:0] beat_o,
+    output logic beat_valid_o,
+    output logic beat_sof_o,
+    output logic flit_arrive_o,
+    output logic nak_valid_o,
+    output logic [SeqW-1:0] nak_seq_o,
+    output logic [NumLanes-1:0] marker_err_o
+);
+
+  localparam int unsigned CountW = 7;
+  localparam int unsigned TallyW = $clog2(MaxActive + 1);
+  localparam int unsigned LostW = 18;
+  localparam int unsigned WordsPerBeat = BeatW / LaneW;
+  localparam logic [LostW-1:0] LostFloor = LostW'(64);
+  // the deskew start marker and two more must be right on every lane
+  localparam logic [1:0] LockMarkers = 2'd2;
+
+  logic [MaxActive-1:0] active;
+  logic [     TallyW:0] lanes;
+  logic [          1:0] word_last;
+
+  assign lanes = (TallyW + 1)'(width_lanes(width_i));
+
+  always_comb begin
+    for (int l = 0; l < MaxActive; l++) begin
+      active[l] = (l < width_lanes(width_i));
+    end
+    unique case (width_i)
+      WIDTH_X16: word_last = 2'd0;
+      WIDTH_X8:  word_last = 2'd1;
+      default:   word_last = 2'd3;
+    endcase
+  end
+
+  // UNMAP WITH REVERSAL
+  logic [MaxActive-1:0][LaneW-1:0] unmap_word;
+  logic [MaxActive-1:0][LaneW-1:0] u_word_q;
+  logic [MaxActive-1:0]            u_marker_q;
+  logic [MaxActive-1:0]            u_nak_q;
+  logic                            u_valid_q;
+  logic                            flush;
+
+  always_comb begin
+    for (int l = 0; l < MaxActive; l++) begin
+      unmap_word[l] = '0;
+      for (int p = 0; p < NumLanes; p++) begin
+        unmap_word[l] |= {LaneW{lane_sel_i[l][p]}} & word_i[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      u_word_q   <= '0;
+      u_marker_q <= '0;
+      u_nak_q    <= '0;
+      u_valid_q  <= 1'b0;
+    end else begin
+      u_word_q  <= unmap_word;
+      u_valid_q <= valid_i && !flush;
+      for (int l = 0; l < MaxActive; l++) begin
+        u_marker_q[l] <= active[l] && (unmap_word[l][31:16] == CodeMarker);
+        u_nak_q[l]    <= active[l] && (unmap_word[l][31:16] == CodeNak);
+      end
+    end
+  end
+
+  // CLASSIFY BY MAJORITY
+  logic [   TallyW-1:0] marker_tally;
+  logic [   TallyW-1:0] nak_tally;
+  logic                 is_control;
+  logic                 is_marker;
+  logic                 is_nak;
+  logic                 is_data;
+  logic [MaxActive-1:0] marker_right;
+  logic [MaxActive-1:0] nak_right;
+  logic                 marker_flit;
+  logic [     SeqW-1:0] nak_seq;
+  logic [   CountW-1:0] expect_count_q;
+
+  always_comb begin
+    marker_tally = '0;
+    nak_tally    = '0;
+    for (int l = 0; l < MaxActive; l++) begin
+      marker_tally += TallyW'(u_marker_q[l]);
+      nak_tally += TallyW'(u_nak_q[l]);
+    end
+  end
+
+  assign is_control = ({(TallyW + 1)'(marker_tally) + (TallyW + 1)'(nak_tally), 1'b0} >
+                       {1'b0, lanes});
+  assign is_marker = u_valid_q && is_control && (marker_tally >= nak_tally);
+  assign is_nak = u_valid_q && is_control && (marker_tally < nak_tally);
+  assign is_data = u_valid_q && !is_control;
+
+  always_comb begin
+    for (int l = 0; l < MaxActive; l++) begin
+      marker_right[l] = u_marker_q[l] && (u_word_q[l][15:8] == 8'(l)) &&
+                        (u_word_q[l][6:0] == expect_count_q);
+      nak_right[l] = u_nak_q[l] && (u_word_q[l][7:0] == ~u_word_q[l][15:8]);
+    end
+  end
+
+  // lowest right lane, picked through prefix-OR trees
+  always_comb begin
+    logic [MaxActive-1:0] marker_below;
+    logic [MaxActive-1:0] nak_below;
+    logic [MaxActive-1:0] marker_pick;
+    logic [MaxActive-1:0] nak_pick;
+    marker_below = {marker_right[MaxActive-2:0], 1'b0};
+    nak_below    = {nak_right[MaxActive-2:0], 1'b0};
+    for (int step = 1; step < MaxActive; step *= 2) begin
+      marker_below |= marker_below << step;
+      nak_below |= nak_below << step;
+    end
+    marker_pick = marker_right & ~marker_below;
+    nak_pick    = nak_right & ~nak_below;
+    marker_flit = (marker_right == '0) && u_word_q[0][7];
+    nak_seq     = (nak_right == '0) ? u_word_q[0][15:8] : '0;
+    for (int l = 0; l < MaxActive; l++) begin
+      marker_flit |= marker_pick[l] && u_word_q[l][7];
+      nak_seq |= {SeqW{nak_pick[l]}} & u_word_q[l][15:8];
+    end
+  end
+
+  // FLIT FRAMING
+  logic       framed_q;
+  logic [1:0] frame_word_q;
+  logic [1:0] frame_beat_q;
+  logic       flit_first;
+
+  assign flit_first = is_data && framed_q && (frame_word_q == '0) && (frame_beat_q == '0);
+
+  logic                            c_marker_q;
+  logic                            c_nak_q;
+  logic                            c_data_q;
+  logic                            c_framed_q;
+  logic [          1:0]            c_word_q;
+  logic [          1:0]            c_beat_q;
+  logic                            c_flit_q;
+  logic [MaxActive-1:0]            c_right_q;
+  logic [     SeqW-1:0]            c_nak_seq_q;
+  logic [MaxActive-1:0][LaneW-1:0] c_lane_q;
+  logic                            arrive_q;
+  logic                            locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_count_q <= '0;
+      framed_q       <= 1'b0;
+      frame_word_q   <= '0;
+      frame_beat_q   <= '0;
+      c_marker_q     <= 1'b0;
+      c_nak_q        <= 1'b0;
+      c_data_q       <= 1'b0;
+      c_framed_q     <= 1'b0;
+      c_word_q       <= '0;
+      c_beat_q       <= '0;
+      c_flit_q       <= 1'b0;
+      c_right_q      <= '0;
+      c_nak_seq_q    <= '0;
+      c_lane_q       <= '0;
+      arrive_q       <= 1'b0;
+    end else begin
+      c_marker_q  <= is_marker && !flush;
+      c_nak_q     <= is_nak && !flush;
+      c_data_q    <= is_data && !flush;
+      c_framed_q  <= framed_q;
+      c_word_q    <= frame_word_q;
+      c_beat_q    <= frame_beat_q;
+      c_flit_q    <= marker_flit;
+      c_right_q   <= marker_right;
+      c_nak_seq_q <= nak_seq;
+      c_lane_q    <= u_word_q;
+      arrive_q    <= flit_first && locked_q && !flush;
+
+      if (!u_valid_q || flush) begin
+        expect_count_q <= count_i;
+      end else if (is_marker) begin
+        expect_count_q <= expect_count_q + 1'b1;
+      end
+
+      if (!u_valid_q || flush) begin
+        framed_q     <= 1'b0;
+        frame_word_q <= '0;
+        frame_beat_q <= '0;
+      end else if (is_marker) begin
+        framed_q     <= marker_flit;
+        frame_word_q <= '0;
+        frame_beat_q <= '0;
+      end else if (is_data && framed_q) begin
+        if (frame_word_q == word_last) begin
+          frame_word_q <= '0;
+          frame_beat_q <= frame_beat_q + 1'b1;
+        end else begin
+          frame_word_q <= frame_word_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // DESCRAMBLE
+  logic [MaxActive-1:0][LaneW-1:0] key;
+  logic [MaxActive-1:0][LaneW-1:0] clear_word;
+
+  for (genvar l = 0; l < MaxActive; l++) begin : gen_descramble
+    ag_scrambler u_descrambler (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .seed_i   (scr_seed(l)),
+        .load_i   (c_marker_q),
+        .advance_i(c_data_q),
+        .key_o    (key[l])
+    );
+    assign clear_word[l] = c_lane_q[l] ^ key[l];
+  end
+
+  // BEAT ASSEMBLY
+  logic [WordsPerBeat-1:0][LaneW-1:0] beat_q;
+  logic                               beat_valid_q;
+  logic                               beat_sof_q;
+  logic                               take;
+
+  assign take = c_data_q && c_framed_q && locked_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < WordsPerBeat; j++) begin
+      unique case (width_i)
+        WIDTH_X16: begin
+          if (take) begin
+            beat_q[j] <= clear_word[j];
+          end
+        end
+        WIDTH_X8: begin
+          if (take && (c_word_q == 2'(j / 8))) begin
+            beat_q[j] <= clear_word[j%8];
+          end
+        end
+        default: begin
+          if (take && (c_word_q == 2'(j / 4))) begin
+            beat_q[j] <= clear_word[j%4];
+          end
+        end
+      endcase
+    end
+  end
+
+  // LOCK AND MARKER ERRORS
+  logic [          1:0] good_markers_q;
+  logic [    LostW-1:0] lost_q;
+  logic [    LostW-1:0] lost_limit;
+  logic                 lost;
+  logic [MaxActive-1:0] error_logical;
+  logic [ NumLanes-1:0] error_physical;
+  logic [ NumLanes-1:0] marker_err_q;
+  logic                 flit_mode_q;
+  logic                 restart_q;
+  logic                 nak_valid_q;
+  logic [     SeqW-1:0] nak_seq_q;
+  logic                 all_right;
+
+  assign lost_limit = ({1'b0, am_interval_i, 1'b0} > LostFloor) ? {1'b0, am_interval_i, 1'b0} :
+                      LostFloor;
+  assign lost = c_data_q && (lost_q >= lost_limit);
+  assign all_right = ((c_right_q | ~active) == '1);
+  assign flush = restart_q;
+
+  always_comb begin
+    error_logical = '0;
+    if (c_marker_q && locked_q) begin
+      error_logical = active & ~c_right_q;
+    end else if (lost && locked_q) begin
+      error_logical = active;
+    end
+    error_physical = '0;
+    for (int p = 0; p < NumLanes; p++) begin
+      for (int l = 0; l < MaxActive; l++) begin
+        error_physical[p] |= lane_sel_i[l][p] & error_logical[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      good_markers_q <= '0;
+      lost_q         <= '0;
+      locked_q       <= 1'b0;
+      restart_q      <= 1'b0;
+      flit_mode_q    <= 1'b0;
+      marker_err_q   <= '0;
+      beat_valid_q   <= 1'b0;
+      beat_sof_q     <= 1'b0;
+      nak_valid_q    <= 1'b0;
+      nak_seq_q      <= '0;
+    end else begin
+      restart_q    <= 1'b0;
+      marker_err_q <= error_physical;
+      beat_valid_q <= take && (c_word_q == word_last);
+      beat_sof_q   <= take && (c_word_q == word_last) && (c_beat_q == '0);
+      nak_valid_q  <= c_nak_q && locked_q;
+      nak_seq_q    <= c_nak_seq_q;
+
+      if (c_marker_q || lost) begin
+        lost_q <= '0;
+      end else if (c_data_q || c_nak_q) begin
+        lost_q <= (&lost_q) ? lost_q : lost_q + 1'b1;
+      end
+
+      if (!valid_i || flush) begin
+        good_markers_q <= '0;
+        lost_q         <= '0;
+        locked_q       <= 1'b0;
+        flit_mode_q    <= 1'b0;
+      end else if (!locked_q) begin
+        if (c_marker_q && all_right) begin
+          good_markers_q <= good_markers_q + 1'b1;
+          locked_q       <= (good_markers_q == LockMarkers);
+          flit_mode_q    <= (good_markers_q == LockMarkers) && c_flit_q;
+        end else if ((c_marker_q && !all_right) || lost) begin
+          restart_q <= 1'b1;
+        end
+      end else if (c_marker_q && c_flit_q) begin
+        flit_mode_q <= 1'b1;
+      end
+    end
+  end
+
+  assign restart_o     = restart_q;
+  assign locked_o      = locked_q;
+  assign flit_mode_o   = flit_mode_q;
+  assign beat_o        = beat_q;
+  assign beat_valid_o  = beat_valid_q;
+  assign beat_sof_o    = beat_sof_q;
+  assign flit_arrive_o = arrive_q;
+  assign nak_valid_o   = nak_valid_q;
+  assign nak_seq_o     = nak_seq_q;
+  assign marker_err_o  = marker_err_q;
+
+  // ASSERTIONS
+  `AG_ASSERT(DestripeOneClass, $onehot0({c_marker_q, c_nak_q, c_data_q}))
+  `AG_ASSERT(DestripeBeatFramed, beat_valid_o |-> $past(locked_q))
+  `AG_ASSERT(DestripeArriveSof,
+             flit_arrive_o |-> c_framed_q && (c_word_q == '0) && (c_beat_q == '0))
+  `AG_ASSERT_KNOWN(DestripeValidKnown, beat_valid_o)
+  `AG_COVER(DestripeNakMidBeat, c_nak_q && c_framed_q && (c_word_q != '0))
+  `AG_COVER(DestripeMarkerError, |marker_err_o)
+  `AG_ASSERT_KNOWN(DestripeErrKnown, marker_err_o)
+
+endmodule
