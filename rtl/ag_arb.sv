@@ -1,0 +1,290 @@
+// Credits, class arbitration and the shared receive buffer.
+module ag_arb
+  import ag_pkg::*;
+(
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              link_up_i,
+    input logic                              cold_start_i,
+    input credit_adv_t                       peer_adv_i,
+    input credit_adv_t                       local_adv_i,
+    input logic        [NumClasses-1:0][3:0] weight_i,
+
+    // TRANSMIT QUEUE HEADS FROM AG_PROTO
+    input  logic [NumClasses-1:0] tx_valid_i,
+    input  msg_t [NumClasses-1:0] tx_msg_i,
+    output logic [NumClasses-1:0] tx_ready_o,
+
+    // TO AG_FLIT
+    output logic                     pick_valid_o,
+    output msg_t                     pick_msg_o,
+    input  logic                     pick_ready_i,
+    input  logic       [        3:0] pack_slots_free_i,
+    output logic                     hdr_credit_valid_o,
+    output msg_class_e               hdr_credit_class_o,
+    output logic       [CreditW-1:0] hdr_credit_count_o,
+    input  logic                     hdr_credit_take_i,
+
+    // FROM AG_FLIT
+    input logic                           rx_msg_valid_i,
+    input msg_t                           rx_msg_i,
+    input logic                           rx_credit_valid_i,
+    input msg_class_e                     rx_credit_class_i,
+    input logic             [CreditW-1:0] rx_credit_count_i,
+    input logic                           rx_link_valid_i,
+    input link_credit_msg_t               rx_link_i,
+
+    // RECEIVED MESSAGES TO AG_PROTO
+    input  logic [NumClasses-1:0] rx_class_ready_i,  // room for a message RxBufRdLat cycles on
+    output logic                  rx_valid_o,
+    output msg_t                  rx_msg_o,
+
+    // STATUS
+    output logic [RxBufAw:0] rxbuf_used_o,
+    output logic             rxbuf_overflow_o
+);
+
+  `include "ag_assert.svh"
+
+  typedef logic [NumClasses-1:0] class_vec_t;
+  typedef logic [3:0] slots_t;
+
+  localparam slots_t SpareSlotsMax = slots_t'(MaxMsgSlots - 1);
+
+  // TRANSMIT HEADS
+  msg_head_t  [NumClasses-1:0] tx_head;
+  class_vec_t                  one_slot;
+  class_vec_t                  full_size;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      tx_head[c]   = msg_head_t'(tx_msg_i[c][$bits(msg_head_t)-1:0]);
+      one_slot[c]  = tx_head[c].len == 3'd1;
+      full_size[c] = 32'(tx_head[c].len) == MaxMsgSlots;
+    end
+  end
+
+  // OUTPUT STAGE
+  // One registered message towards ag_flit. It is offered only while it fits the flit being packed, so
+  // pick_valid_o can fall without a transfer when the flit runs out of room.
+  logic         stage_valid_q;
+  msg_t         stage_msg_q;
+  logic   [2:0] stage_len_q;
+  logic         stage_accept;
+  logic         stage_open;
+  slots_t       free_after;
+
+  assign pick_valid_o = stage_valid_q && link_up_i && (slots_t'(stage_len_q) <= pack_slots_free_i);
+  assign pick_msg_o   = stage_msg_q;
+  assign stage_accept = pick_valid_o && pick_ready_i;
+  assign stage_open   = !stage_valid_q || stage_accept;
+  assign free_after   = pack_slots_free_i - (stage_accept ? slots_t'(stage_len_q) : '0);
+
+  // SENDER CREDITS
+  class_vec_t credit_ok;
+  class_vec_t data_take;
+
+  ag_credit_tx u_credit_tx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (cold_start_i),
+      .adv_i       (peer_adv_i),
+      .hdr_valid_i (rx_credit_valid_i),
+      .hdr_class_i (rx_credit_class_i),
+      .hdr_count_i (rx_credit_count_i),
+      .link_valid_i(rx_link_valid_i),
+      .link_i      (rx_link_i),
+      .take_i      (data_take),
+      .eligible_o  (credit_ok)
+  );
+
+  // CANDIDATES
+  // With no room left the flit is about to close, so any message may be picked for the next one.
+  logic       can_pick;
+  class_vec_t waiting;
+  class_vec_t fits;
+  class_vec_t candidate;
+
+  assign can_pick = link_up_i && stage_open && !cold_start_i;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      waiting[c] = tx_valid_i[c] && credit_ok[c];
+      fits[c]    = (free_after == '0) || (slots_t'(tx_head[c].len) <= free_after);
+    end
+    candidate = waiting & fits & {NumClasses{can_pick}};
+  end
+
+  // OWED CREDITS
+  logic             link_multi;
+  logic             link_urgent;
+  link_credit_msg_t link_msg;
+  logic             link_pick;
+  class_vec_t       rx_freed;
+
+  ag_credit_rx u_credit_rx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (cold_start_i),
+      .local_adv_i  (local_adv_i),
+      .freed_i      (rx_freed),
+      .hdr_valid_o  (hdr_credit_valid_o),
+      .hdr_class_o  (hdr_credit_class_o),
+      .hdr_count_o  (hdr_credit_count_o),
+      .hdr_take_i   (hdr_credit_take_i),
+      .link_multi_o (link_multi),
+      .link_urgent_o(link_urgent),
+      .link_msg_o   (link_msg),
+      .link_take_i  (link_pick)
+  );
+
+  // LINK CREDIT MESSAGE
+  // It fills a flit tail that no waiting message can use, or goes early when one class owes half of its
+  // advertisement. It never takes the slot a five-slot message needs to complete the flit.
+  logic spare_room;
+  logic tail_only;
+  logic beat_aligned;
+  logic spare_send;
+  logic urgent_send;
+
+  assign tail_only = (free_after != '0) && (free_after <= SpareSlotsMax);
+  assign beat_aligned = free_after inside {slots_t'(5), slots_t'(10), slots_t'(15)};
+  assign spare_room = tail_only && ((waiting & one_slot) == '0);
+  assign spare_send = link_multi && spare_room;
+  assign urgent_send  = link_urgent && (free_after != '0)
+                        && !(beat_aligned && ((waiting & full_size) != '0));
+  assign link_pick = can_pick && (spare_send || urgent_send);
+
+  // PICK ORDER
+  // Link credit messages first, then the weighted round robin over data classes.
+  class_vec_t wrr_grant;
+  logic       data_pick;
+
+  assign data_pick  = can_pick && !link_pick && (candidate != '0);
+  assign data_take  = data_pick ? wrr_grant : '0;
+  assign tx_ready_o = data_take;
+
+  ag_wrr #(
+      .Num    (NumClasses),
+      .WeightW(4)
+  ) u_wrr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (cold_start_i),
+      .req_i   (candidate),
+      .weight_i(weight_i),
+      .take_i  (data_pick),
+      .grant_o (wrr_grant)
+  );
+
+  msg_t       data_msg;
+  logic [2:0] data_len;
+
+  always_comb begin
+    data_msg = '0;
+    data_len = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      data_msg = data_msg | (wrr_grant[c] ? tx_msg_i[c] : '0);
+      data_len = data_len | (wrr_grant[c] ? tx_head[c].len : '0);
+    end
+  end
+
+  // STAGE REGISTERS
+  logic       stage_load;
+  msg_t       stage_msg_d;
+  logic [2:0] stage_len_d;
+
+  assign stage_load  = link_pick || data_pick;
+  assign stage_msg_d = link_pick ? msg_t'(link_msg) : data_msg;
+  assign stage_len_d = link_pick ? 3'd1 : data_len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_len_q   <= '0;
+    end else if (cold_start_i) begin
+      stage_valid_q <= 1'b0;
+      stage_len_q   <= '0;
+    end else if (stage_load) begin
+      stage_valid_q <= 1'b1;
+      stage_len_q   <= stage_len_d;
+    end else if (stage_accept) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  // Message data is not reset, its valid is.
+  always_ff @(posedge clk_i) begin
+    if (stage_load) begin
+      stage_msg_q <= stage_msg_d;
+    end
+  end
+
+  // RECEIVE BUFFER
+  logic [NumClasses-1:0][RxBufAw:0] rx_class_used;
+  logic rxbuf_full;
+  logic overflow_q;
+
+  ag_rxbuf u_rxbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (cold_start_i),
+      .wr_valid_i      (rx_msg_valid_i),
+      .wr_msg_i        (rx_msg_i),
+      .full_o          (rxbuf_full),
+      .rd_class_ready_i(rx_class_ready_i),
+      .rd_valid_o      (rx_valid_o),
+      .rd_msg_o        (rx_msg_o),
+      .freed_o         (rx_freed),
+      .used_o          (rxbuf_used_o),
+      .class_used_o    (rx_class_used)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_q <= 1'b0;
+    end else begin
+      overflow_q <= rx_msg_valid_i && rxbuf_full && !cold_start_i;
+    end
+  end
+
+  assign rxbuf_overflow_o = overflow_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // verilator lint_off UNUSEDSIGNAL
+  msg_head_t pick_head;  // reserved bit not checked
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign pick_head = msg_head_t'(pick_msg_o[$bits(msg_head_t)-1:0]);
+
+  `AG_ASSERT(RxNoOverflow, rx_msg_valid_i && !cold_start_i |-> !rxbuf_full)
+  `AG_ASSERT(PickOnlyWhenUp, pick_valid_o |-> link_up_i)
+  `AG_ASSERT(PickFits, pick_valid_o |-> slots_t'(pick_head.len) <= pack_slots_free_i)
+  `AG_ASSERT(PickClass,
+             stage_valid_q |-> (32'(pick_head.cls) < NumClasses) || (pick_head.cls == CLS_LINK))
+  `AG_ASSERT(PickLenMatches, stage_valid_q |-> pick_head.len == stage_len_q)
+  `AG_ASSERT(PickHeld, stage_valid_q && !stage_accept && !cold_start_i |=> $stable(pick_msg_o))
+  `AG_ASSERT(NoPickWhileDown, !link_up_i |-> tx_ready_o == '0)
+  `AG_ASSERT(ReadyOneHot, $onehot0(tx_ready_o))
+  `AG_ASSERT(ReadyNeedsValid, (tx_ready_o & ~tx_valid_i) == '0)
+  `AG_ASSERT(StageLenKnown, stage_valid_q |-> stage_len_q inside {[3'd1 : 3'd5]})
+  `AG_ASSERT(LinkNeedsRoom, link_pick |-> free_after != '0)
+  `AG_ASSERT_KNOWN(PickValidKnown, pick_valid_o)
+  `AG_ASSERT_KNOWN(TxReadyKnown, tx_ready_o)
+  `AG_ASSERT_KNOWN(RxValidKnown, rx_valid_o)
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_head_checks
+    `AG_ASSERT(HeadClass, tx_valid_i[c] |-> 32'(tx_head[c].cls) == c)
+    `AG_ASSERT(HeadLen, tx_valid_i[c] |-> tx_head[c].len inside {[3'd1 : 3'd5]})
+    `AG_COVER(SharedInUse, rx_class_used[c] > local_adv_i.reserved[c])
+    `AG_ASSERT(HeadHeld, tx_valid_i[c] && !tx_ready_o[c] && !cold_start_i |=> tx_valid_i[c])
+  end
+
+  `AG_COVER(LinkSpare, link_pick && spare_send)
+  `AG_COVER(LinkUrgent, link_pick && urgent_send && !spare_send)
+  `AG_COVER(PickForNextFlit, data_pick && free_after == '0)
+  `AG_COVER(BackToBackSameClass, tx_ready_o != '0 && $past(tx_ready_o) == tx_ready_o)
+`endif
+
+endmodule

@@ -1,0 +1,199 @@
+// Credits owed to the far die, returned in flit headers and in link credit messages.
+module ag_credit_rx
+  import ag_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         flush_i,      // cold start, nothing owed
+    // verilator lint_off UNUSEDSIGNAL
+    input credit_adv_t                  local_adv_i,  // pool size not needed
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        [NumClasses-1:0] freed_i,      // one entry of the class was read
+
+    // HEADER RETURN
+    output logic                     hdr_valid_o,
+    output msg_class_e               hdr_class_o,
+    output logic       [CreditW-1:0] hdr_count_o,
+    input  logic                     hdr_take_i,
+
+    // LINK CREDIT MESSAGE
+    output logic             link_multi_o,   // two or more classes owed
+    output logic             link_urgent_o,  // a class owes half its advertisement
+    output link_credit_msg_t link_msg_o,
+    input  logic             link_take_i
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned OwedW = CreditW + 1;
+  localparam int unsigned TreeSize = 16;
+
+  typedef logic [OwedW-1:0] owed_t;
+  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [NumClasses-1:0] class_vec_t;
+
+  typedef struct packed {
+    owed_t             count;
+    logic [ClassW-1:0] cls;
+  } owed_entry_t;
+
+  localparam owed_t OwedMax = '1;
+  localparam credit_t CountMax = '1;
+
+  owed_t   [NumClasses-1:0] owed_q;
+  owed_t   [NumClasses-1:0] owed_d;
+  credit_t [NumClasses-1:0] half_q;  // urgency threshold per class
+
+  logic                     hdr_valid_q;
+  logic    [    ClassW-1:0] hdr_class_q;
+  credit_t                  hdr_count_q;
+  logic                     multi_q;
+  logic                     urgent_q;
+
+  // OWED COUNTS
+  // The header amount is taken from a count at least as large, because the header registers are held
+  // invalid for a cycle after every decrease.
+  owed_t   [NumClasses-1:0] avail;
+  owed_t   [NumClasses-1:0] owed_base;
+  credit_t [NumClasses-1:0] link_count;
+  logic                     hdr_taken;
+  logic                     decrease;
+
+  // A take while the header return is invalid carries nothing, so it changes nothing.
+  assign hdr_taken = hdr_take_i && hdr_valid_q;
+  assign decrease  = hdr_taken || link_take_i;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      avail[c] = owed_q[c];
+      if (hdr_taken && 32'(hdr_class_q) == c) begin
+        avail[c] = owed_q[c] - owed_t'(hdr_count_q);
+      end
+      link_count[c] = (avail[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c]);
+
+      owed_base[c]  = avail[c];
+      if (link_take_i) begin
+        owed_base[c] = avail[c] - owed_t'(link_count[c]);
+      end
+      owed_d[c] = owed_base[c];
+      if (freed_i[c] && owed_base[c] != OwedMax) begin
+        owed_d[c] = owed_base[c] + owed_t'(1);
+      end
+    end
+  end
+
+  // MOST OWED CLASS
+  // Pairwise tree, ties keep the lower class.
+  owed_entry_t best;
+
+  always_comb begin
+    owed_entry_t [TreeSize-1:0] level;
+
+    for (int unsigned i = 0; i < TreeSize; i++) begin
+      level[i].cls   = ClassW'(i);
+      level[i].count = (i < NumClasses) ? owed_q[i] : '0;
+    end
+    for (int unsigned step = 1; step < TreeSize; step = step * 2) begin
+      for (int unsigned i = 0; i + step < TreeSize; i = i + 2 * step) begin
+        if (level[i+step].count > level[i].count) begin
+          level[i] = level[i+step];
+        end
+      end
+    end
+    best = level[0];
+  end
+
+  // LINK MESSAGE TRIGGERS
+  class_vec_t owed_any;
+  class_vec_t owed_high;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      owed_any[c]  = owed_q[c] != '0;
+      owed_high[c] = owed_any[c] && owed_q[c] >= owed_t'(half_q[c]);
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q      <= '0;
+      half_q      <= '0;
+      hdr_valid_q <= 1'b0;
+      hdr_class_q <= '0;
+      hdr_count_q <= '0;
+      multi_q     <= 1'b0;
+      urgent_q    <= 1'b0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        half_q[c] <= credit_t'(((CreditW + 1)'(local_adv_i.reserved[c])
+                               + (CreditW + 1)'(local_adv_i.cap[c])) >> 1);
+      end
+      if (flush_i) begin
+        owed_q      <= '0;
+        hdr_valid_q <= 1'b0;
+        hdr_class_q <= '0;
+        hdr_count_q <= '0;
+        multi_q     <= 1'b0;
+        urgent_q    <= 1'b0;
+      end else begin
+        owed_q      <= owed_d;
+        hdr_valid_q <= (best.count != '0) && !decrease;
+        hdr_class_q <= best.cls;
+        hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
+        multi_q     <= ((owed_any & (owed_any - class_vec_t'(1))) != '0) && !decrease;
+        urgent_q    <= (owed_high != '0) && !decrease;
+      end
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    link_msg_o          = '0;
+    link_msg_o.head.cls = ClassW'(CLS_LINK);
+    link_msg_o.head.len = 3'd1;
+    link_msg_o.op       = LINK_CREDIT;
+    link_msg_o.count    = link_count;
+  end
+
+  assign hdr_valid_o   = hdr_valid_q;
+  assign hdr_class_o   = msg_class_e'(hdr_class_q);
+  assign hdr_count_o   = hdr_count_q;
+  assign link_multi_o  = multi_q;
+  assign link_urgent_o = urgent_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  owed_t hdr_owed;
+  logic  hdr_freed;
+
+  always_comb begin
+    hdr_owed  = '0;
+    hdr_freed = 1'b0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (32'(hdr_class_q) == c) begin
+        hdr_owed  = owed_q[c];
+        hdr_freed = freed_i[c];
+      end
+    end
+  end
+
+  `AG_ASSERT(HdrWithinOwed, hdr_valid_o |-> hdr_owed >= owed_t'(hdr_count_q))
+  `AG_ASSERT(HdrClassInRange, hdr_valid_o |-> 32'(hdr_class_q) < NumClasses)
+  `AG_ASSERT(HdrCountNonZero, hdr_valid_o |-> hdr_count_q != '0)
+  `AG_ASSERT(FreedOneHot, $onehot0(freed_i))
+  `AG_ASSERT(LinkTakeOwes, link_take_i |-> owed_q != '0)
+  `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
+  `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
+    `AG_ASSERT(OwedNoSaturate, freed_i[c] |-> owed_base[c] != OwedMax)
+  end
+
+  `AG_COVER(HdrAndLinkSameCycle, hdr_taken && link_take_i)
+  `AG_COVER(TakeWhileInvalid, hdr_take_i && !hdr_valid_o)
+  `AG_COVER(HdrTakeWithFree, hdr_taken && hdr_freed)
+  `AG_COVER(UrgentRaised, urgent_q)
+`endif
+
+endmodule

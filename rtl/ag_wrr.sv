@@ -1,0 +1,87 @@
+// Weighted round robin over requesters, weight 0 counted as 1.
+module ag_wrr #(
+    parameter int unsigned Num     = 9,
+    parameter int unsigned WeightW = 4
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  logic [Num-1:0]              req_i,
+    input  logic [Num-1:0][WeightW-1:0] weight_i,
+    input  logic                        take_i,    // the grant is used this cycle
+    output logic [Num-1:0]              grant_o    // one-hot, nonzero whenever req_i is
+);
+
+  `include "ag_assert.svh"
+
+  typedef logic [Num-1:0] vec_t;
+  typedef logic [WeightW-1:0] weight_t;
+
+  weight_t [Num-1:0] left_q;  // picks left in this round
+  weight_t [Num-1:0] left_d;
+  vec_t              upper_q;  // requesters after the last grant
+  vec_t              upper_d;
+
+  // PICK
+  // Requesters with picks left are served first. Once none is left, a new round starts and every
+  // requester takes part.
+  vec_t              has_left;
+  vec_t              in_round;
+  vec_t              pool;
+  vec_t              upper;
+  logic              new_round;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Num; i++) begin
+      has_left[i] = left_q[i] != '0;
+    end
+    in_round  = req_i & has_left;
+    new_round = in_round == '0;
+    pool      = new_round ? req_i : in_round;
+    upper     = pool & upper_q;
+    if (upper != '0) begin
+      grant_o = upper & (~upper + vec_t'(1));
+    end else begin
+      grant_o = pool & (~pool + vec_t'(1));
+    end
+  end
+
+  // ROUND STATE
+  always_comb begin
+    left_d  = left_q;
+    upper_d = upper_q;
+    if (take_i && grant_o != '0) begin
+      for (int unsigned i = 0; i < Num; i++) begin
+        if (new_round) begin
+          left_d[i] = (weight_i[i] == '0) ? weight_t'(1) : weight_i[i];
+        end
+        if (grant_o[i]) begin
+          left_d[i] = left_d[i] - weight_t'(1);
+        end
+      end
+      upper_d = ~(grant_o | (grant_o - vec_t'(1)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q  <= '0;
+      upper_q <= '0;
+    end else if (clear_i) begin
+      left_q  <= '0;
+      upper_q <= '0;
+    end else begin
+      left_q  <= left_d;
+      upper_q <= upper_d;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  `AG_ASSERT(GrantOneHot, $onehot0(grant_o))
+  `AG_ASSERT(GrantRequested, (grant_o & ~req_i) == '0)
+  `AG_ASSERT(GrantWhenRequest, (req_i != '0) |-> (grant_o != '0))
+  `AG_COVER(RoundRestart, take_i && new_round && (req_i != '0))
+`endif
+
+endmodule
