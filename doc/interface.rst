@@ -14,7 +14,7 @@ Ports
 -----
 
 All ports are synchronous to ``clk_i``. Valid and ready follow the AXI rules (a transfer happens in a cycle in
-which both are high; valid never waits for ready).
+which both are high, and valid never waits for ready).
 
 .. list-table:: Clock, reset, registers and time
    :header-rows: 1
@@ -38,7 +38,7 @@ which both are high; valid never waits for ready).
    * - ``paddr_i``
      - in
      - 12
-     - byte address, bits 1:0 ignored
+     - byte address of a 32-bit register
    * - ``pwdata_i``, ``pstrb_i``, ``pprot_i``
      - in
      - 32, 4, 3
@@ -46,7 +46,7 @@ which both are high; valid never waits for ready).
    * - ``pready_o``, ``prdata_o``, ``pslverr_o``
      - out
      - 1, 32, 1
-     - APB4 response, no wait states, error for an unmapped address
+     - APB4 response (wait states only after reset), error for an unmapped or unaligned address
    * - ``irq_o``
      - out
      - 1
@@ -54,7 +54,7 @@ which both are high; valid never waits for ready).
    * - ``time_o``
      - out
      - 64
-     - time counter, counts ``clk_i`` cycles from reset
+     - time counter, zero in reset and one higher in every cycle after the internal reset is released
 
 .. list-table:: Lanes and sideband
    :header-rows: 1
@@ -173,13 +173,13 @@ Flit kinds:
 * Payload flits carry messages, a credit return in the header, or both. They take the next sequence number.
 * Idle flits carry only the header and the up flag. They are sent whenever nothing else is ready, so the lanes
   never stop.
-* Control flits carry one link control message in slot 0 (ping, echo, and later time sync). They are not
-  sequenced.
+* Control flits carry one link control message in slot 0 (ping, echo, and later time sync), and their slot
+  map marks slot 0 as the head of a one-slot message. They are not sequenced.
 
 In idle and control flits the sequence field holds the sequence of the next payload flit the sender will
-send. The ack sequence is the sequence of the last good payload flit received (ack kind 1), or ack kind 0
-before any has been received. Sequence numbers are 8 bits and start from 0 after reset and after every cold
-link-up.
+send. The ack sequence is the sequence of the last payload flit accepted (ack kind 1), or ack kind 0 before
+any has been accepted. Sequence numbers are 8 bits and start from 0 after reset and after every cold link-up.
+The credit fields of idle and control flits are zero.
 
 Messages
 --------
@@ -189,7 +189,9 @@ slot ``head + k / 16`` at offset ``k % 16``. Message byte 0 is the message head:
 bits 6:4 the length in slots. Bit 7 is zero. Unused bytes of a message and empty slots are zero.
 
 A flit carries at most as many messages as it has cycles at the width at which it was packed: 4 at x16, 8 at
-x8 and 15 at x4. The receiver extracts one message per cycle.
+x8 and 15 at x4. The receiver extracts one message per cycle. So that extraction keeps up after a width
+increase, a payload flit that holds ``m`` messages is followed by the next payload flit no earlier than ``m``
+cycles after it was chosen, and idle flits fill the gap. At an unchanged width this rule never delays a flit.
 
 .. list-table:: Classes
    :header-rows: 1
@@ -309,35 +311,51 @@ Message layouts are given as bit ranges of the message, bit 0 being bit 0 of mes
      - control flits
      - deterministic latency and time (not yet built)
 
-The launch stamp of a control message is the sender's time counter in the cycle the flit's first word leaves
-the sender's lane stage. The arrival stamp is the receiver's time counter in the cycle the flit's first word
-leaves the receiver's deskew.
+The launch stamp of a control message is the sender's time counter in the cycle in which the flit's first word
+is on ``lane_tx_o``. The sender writes it into the message before the CRCs are computed, so it predicts the
+launch cycle, counting a marker that goes out ahead of the flit. No nak word goes out between the stamping of
+a control flit and its launch, so the prediction is exact. The arrival stamp is the receiver's time counter
+two cycles after the flit's first word leaves the receiver's deskew buffer, at the stage where control words
+are separated from data. The stage is the same on both dies and for every flit. Its offset from the deskew
+output therefore adds equally to both directions of a round trip, is part of every measured delay, and cancels
+wherever an arrival stamp is compared with a launch stamp plus a measured delay.
 
 Classes, credits and ordering
 -----------------------------
 
-Each die's receive buffer holds 128 messages of any class. A credit is one entry. The sender keeps a mirror
-of the far buffer per class: reserved credits (default 4) and use of a shared pool (default 128 minus the sum
-of the reservations) under a per-class cap (default 92, the whole default pool). A message takes a reserved credit first and a shared
-one otherwise. A request-class message may take a shared credit only while at least two pool entries are free,
-so that one further entry always stays free for a response (the bubble rule). Response classes are 3, 4 and 8.
-Credits returned refill the class's shared use first and its reservation after. The advertisement
-(reservations, caps and pool size of the receiving die) is sent in the link-up handshake and applied only at a
-cold link-up. Credits never go negative, and the receive buffer never overflows.
+Each die's receive buffer holds 128 messages of any class. A credit is one entry. The sender keeps a mirror of
+the far buffer per class: reserved credits and use of a shared pool under a per-class cap, as advertised by
+the receiving die (registers ``CREDITc`` and ``POOL``). Before the first cold link-up every count is zero and
+nothing is sent. A message takes a reserved credit first and a shared one otherwise. A request-class message
+may take a shared credit only while at least two pool entries are free, so that one further entry always stays
+free for a response (the bubble rule). Response classes are 3, 4 and 8. Credits returned refill the class's
+shared use first and its reservation after. The advertisement (reservations, caps and pool size of the
+receiving die) is sent in the link-up handshake and applied only at a cold link-up. Credits never go negative,
+and the receive buffer never overflows.
 
-Credits come back when the receiving port takes a message out of the buffer. They ride in the header of the
-next payload flit, one class per flit, the class owed most first (ties to the lower class), up to 255 at a
-time. A credit link message with a count for every class is sent only when at least two classes are owed and
-the flit being packed has a slot that no waiting message can use, or when one class's owed count reaches half
-of what this die advertises for it. It never takes the place of a data message.
+A credit is owed back when a message is read out of the receive buffer into its port's output queue. Owed
+credits ride in the header of the next payload flit, one class per flit, the class owed most first (ties to
+the lower class), up to 255 at a time. A credit link message carries the owed count of every class, each up to
+255, and is sent in one of two cases:
+
+* Spare room. At least two classes are owed, one to four slots of the flit being packed are left, and no class
+  that has a credit has a one-slot message waiting.
+* Urgency. One class owes at least half of what this die advertises for it (reserved plus cap, halved and
+  rounded down, and at least 1), the flit has a free slot, and the message would not take the slot that a
+  waiting five-slot message with a credit needs (5, 10 or 15 slots left).
+
+A link credit message is placed ahead of the data messages. If the flit being packed is handed to the sender
+in the cycle the link message is placed, the message opens the next flit instead.
 
 Order. Within one class and one direction, messages are delivered in the order they were accepted. Between
 classes the order is free, and a test must not assume it. The stream keeps beat order, and the coherence port
 keeps order per class.
 
 Arbitration. Classes that have a message, a credit and room in the flit are served by weighted round robin
-with the weights of the class weight registers. A weight of 0 counts as 1. Link messages go first. One
-message is taken per cycle.
+with the weights of ``WEIGHT0`` and ``WEIGHT1``. In one round class ``c`` gets up to its weight of picks, a
+weight of 0 counting as 1, and the round ends when no waiting class has picks left. When the flit being packed
+has no room left, every class with a message and a credit competes for the next flit. One message is taken per
+cycle.
 
 Lanes
 -----
@@ -373,149 +391,404 @@ Control words are sent unscrambled on every active lane in the same cycle. Bits 
      - physical lane
      - inverted physical lane
 
+What the lanes carry depends on the training state:
+
+* Off. Every physical lane sends zero.
+* Pattern. Every one of the 18 physical lanes ``p`` sends blocks of 32 words: the pattern word of ``p``, then
+  31 words of scrambler output over zero data from the seed of lane number ``p``, restarted in every block.
+* Align. The active lanes send a marker with flit mode 0 every 16 words and scrambled zeros between. The
+  marker count starts at 0 on entry to align and runs on, modulo 128, through the flit states.
+* Flits. The active lanes first send one flit time of scrambled zeros, then a marker with flit mode 1, and
+  then flits without a gap. The word after a flit-mode marker is always the first word of a flit.
+
 Markers with the flit-mode bit set go out only immediately before the first word of a flit, at the first flit
-boundary once at least ``AM_INTERVAL`` cycles (register, default 4096), not counting nak words, have passed since the previous marker.
-The word after such a marker is always the first word of a flit. A nak word may go out between any two words.
-Each control word delays the flit stream by one cycle. A receiver takes a cycle as a control word when more
-than half of the active lanes carry a control code.
+boundary once at least ``AM_INTERVAL`` cycles, not counting nak words, have passed since the previous marker.
+A nak word may go out between any two words, except directly after a marker. Each control word delays the flit
+stream by one cycle.
+
+A receiver takes a cycle as a control cycle when more than half of the active lanes carry the marker or the
+nak code. It is a marker cycle when at least as many lanes carry the marker code as the nak code, and a nak
+cycle otherwise. The sequence of a nak cycle is taken from the lowest active lane whose check byte is the
+inverted sequence, or from logical lane 0 when no lane has a right check byte. A marker cycle restarts the
+descramblers, and a flit-mode marker also restarts flit framing.
 
 Lane map. Logical lane ``i`` is sent on the ``i``-th good physical lane of the sender, counting from lane 0,
 and unused physical lanes send zero. The receiver undoes reversal: when the lanes are reversed, physical lane
 ``p`` of the sender arrives on physical lane ``17 - p`` of the receiver. At x16 up to two bad lanes are
 repaired. With more, the link falls to x8 or x4, and with fewer than four good lanes in either direction the
-training fails. The width is the same in both directions and is capped by either die's maximum width register.
+training fails. The width is the same in both directions and is capped by either die's ``CTRL.max_width``.
 
-Skew. Each receiver aligns every lane to its bit offset (0 to 31) and deskews all active lanes in an 8-word
-elastic buffer, which covers lane-to-lane skew of up to 96 UI plus the bit offset.
+Alignment and skew. Each receive lane searches all 32 bit offsets for its control word (pattern words in
+pattern mode, markers with its own logical lane number otherwise). An offset is taken after two hits at the
+expected spacing (32 words in pattern mode, 16 in align mode). The offset is kept while the lanes stay in the
+align and flit states, so the receive delay is fixed from then on. All active lanes are then deskewed in
+8-word elastic buffers that start on one common marker. The last lane may start up to seven words after the
+first, which covers a lane-to-lane skew of 224 UI whatever the bit offsets, more than the 96 UI required. The
+common wire delay does not count against this figure. The receiver is locked when the start marker and the
+next two markers are right on every active lane (code, logical lane and count). A wrong marker or a missing
+one before that restarts the deskew.
 
 Training and link states
 ------------------------
 
 Training runs over the sideband. A sideband message is 64 bits: bits 63:60 opcode, bits 59:8 payload and
-bits 7:0 a CRC-8 (polynomial 0x07, initial value 0, over bits 63:8, most significant bit first). A message
-with a bad CRC is dropped. Messages may be delayed and lost, so every step resends its message until it
-completes, and every step has a timeout.
+bits 7:0 a CRC-8 (polynomial 0x07, initial value 0, no reflection and no final XOR, over bits 63:8, most
+significant bit first). Payload bit ``k`` is message bit ``k + 8``. A message with a bad CRC, or with opcode 0
+or 8 to 15, is dropped and counted in ``CNT_SB_DROP``. Messages may be delayed and lost, so every step resends
+its messages until it is done, and every step has a timeout.
 
-.. list-table:: Sideband opcodes
+Each die numbers its trainings. The attempt number is 8 bits wide, is 1 after reset and goes up by one at every
+entry to the request state. Every training message carries the sender's attempt number and, as echo, the
+receiver's attempt number as the sender holds it, so that copies from an earlier training are dropped. Unused
+payload bits are sent as zero and ignored on receipt.
+
+.. list-table:: Sideband messages
    :header-rows: 1
+   :widths: 8 14 14 64
 
    * - Opcode
      - Name
-     - Use
+     - Payload bits
+     - Field
+   * - 1 to 6
+     - every training message
+     - 51:44
+     - attempt, the sender's attempt number
+   * -
+     -
+     - 43:36
+     - echo, the receiver's attempt number as held by the sender (0 in a train request without the held bit)
    * - 1
      - train request
-     - start of training, with the cold flag
+     - 35
+     - cold, the sender's cold flag
+   * -
+     -
+     - 34
+     - held, the sender holds the receiver's train request, so the echo is valid
+   * -
+     -
+     - 33
+     - pattern, the sender is in the pattern state and its lanes send the pattern
+   * -
+     -
+     - 32:31
+     - maximum width of the sender for this training, coded as ``CTRL.max_width`` (3 is read as x16)
    * - 2
      - result
-     - lanes heard good in the pattern test, reversal
+     - 35:18
+     - lane mask, bit ``n`` set when the receiver's transmit physical lane ``n`` was heard good
+   * -
+     -
+     - 17
+     - reversed, the sender receives the lanes reversed (for information only)
    * - 3
      - locked
-     - deskew locked
+     - none
+     - the sender's receiver is aligned and deskewed
    * - 4
      - credit
-     - one class of the credit advertisement
+     - 35:32
+     - class, 0 to 8
+   * -
+     -
+     - 31:24
+     - entries reserved for that class
+   * -
+     -
+     - 23:16
+     - cap of that class on the shared pool
    * - 5
      - link-up
-     - cold flag, expected sequence, pool size
+     - 35
+     - cold, the sender's cold flag
+   * -
+     -
+     - 34:27
+     - expected sequence, the next payload sequence the sender expects to receive (for replay, later work)
+   * -
+     -
+     - 26:19
+     - size of the sender's shared pool
    * - 6
      - retrain
-     - the peer asks for a retrain
+     - none
+     - the sender leaves the link named by its attempt and echo
    * - 7
      - mailbox
-     - software message, 52 bits
+     - 51:0
+     - software message, not part of training
 
-The payload layout of each training message is given in the training section below.
+Link states
+~~~~~~~~~~~
 
-The link states, as shown in the status register, are:
+The state is shown in ``STATUS.state``. Lanes are described under Lanes above.
 
 .. list-table::
    :header-rows: 1
+   :widths: 6 10 22 62
 
    * - Code
      - State
      - Lanes
-     - What happens
+     - Left when
    * - 0
      - disabled
-     - zero
-     - link enable is 0
+     - off
+     - ``CTRL.link_en`` is 1, to request
+   * - 1
+     - reset
+     - off
+     - one cycle after reset, to request (or to disabled)
    * - 2
      - request
-     - zero
-     - train requests are exchanged with the cold flags
+     - off
+     - the die holds the peer's train request and the peer holds its own, to pattern
    * - 3
      - pattern
-     - pattern on all 18
-     - each physical lane sends its lane number and a PRBS; each receiver checks every lane
+     - pattern
+     - the own result is ready and the peer's result is held, to result
    * - 4
      - result
      - pattern
-     - results are exchanged and the width and lane maps chosen
+     - width and maps are chosen, three cycles later, to align (to back-off with fewer than four good lanes)
    * - 5
      - align
      - markers
-     - bit alignment and deskew lock
+     - the receiver is locked and the peer's locked message is held, to ping
    * - 6
      - ping
-     - flits
-     - idle and control flits flow, round trip measured by ping and echo
+     - idle and control flits
+     - the round trip is measured, to link-up
    * - 7
      - link-up
-     - flits
-     - credit advertisement and link-up messages exchanged
+     - idle and control flits
+     - the up flag is set and a good flit with the up flag arrives, to up (the die commits)
    * - 8
      - up
-     - flits
-     - payload flows
+     - flits, payload allowed
+     - a retrain starts, to request
    * - 9
      - back-off
-     - zero
-     - wait after a failed training, then request again
+     - off
+     - ``BACKOFF`` cycles have passed, to request
 
-Cold and warm link-up. A die comes up cold after its own reset, after link enable was cleared, and after a set
-number of trainings in a row failed (register, default 3). A link-up is cold when either die's train request
-carries the cold flag. At a cold link-up each die drops its transmit queues, flushes its receive buffer,
-restarts sequence numbers and loads the peer's credit advertisement, and traffic in flight is aborted as set
-out for each port below. A warm link-up keeps all of this. A die keeps its cold flag until it commits to the
-link-up, and it commits only when it holds the peer's link-up message and has received a good flit with the up
-flag. A die sets the up flag only once it holds the peer's link-up message, and sends payload flits only after
-it has committed. So a lost link-up message cannot leave one die cold-started and the other with old state:
-the die that did not commit still has its cold flag at the next training, and both start cold.
+``CTRL.link_en`` at 0 moves every state to disabled at once. A ``CTRL.retrain`` request moves any state from
+request to up back to request. A new train request or a retrain message from the peer does the same in any
+state from pattern to up. In request a new train request replaces the held one, and a retrain message is
+ignored. A step that lasts ``TRAIN_TIMEOUT`` cycles or more, in any state from request to link-up, fails and
+goes to back-off. The step timer restarts at every state change and at every restart of the training. Every
+entry to request drops everything held from the peer, except the train request that caused the restart.
 
-Round trip. Each die sends a ping control flit and the peer answers with an echo. With launch stamp ``t1`` of
-the ping, its arrival ``t2``, launch ``t3`` of the echo and its arrival ``t4``, the lane round trip is
-``(t4 - t1) - (t3 - t2)`` and the one-way delay D is half of it. The round trip register shows the flit round
-trip at the current width, which adds two flit collections and CRC checks to the lane round trip.
+Acceptance and resend
+~~~~~~~~~~~~~~~~~~~~~
 
-Retrain. From the up state a die retrains when CRC errors reach the CRC threshold within the CRC window, when
-marker errors on one lane reach the marker threshold within the same window, when software sets the retrain
-bit, or when the peer asks (a retrain or train request message). The die that starts a retrain sends a retrain
-message to the peer. A retrain is warm unless a cold condition holds. A width change written to the maximum
-width register takes effect at the next training.
+A die ignores training messages in disabled, reset and back-off. Otherwise it takes them as follows:
 
-Failure. A training step that times out ends the training: the training failure interrupt and counter are
-set, the die waits for the back-off time and requests again.
+* A train request whose attempt differs from the held peer attempt, or that arrives when none is held, is a
+  new request. In request it replaces the held one. In any later state it restarts the training, and in up
+  this counts as a retrain.
+* A train request with the held attempt updates what is known of the peer. With the held bit set and an echo
+  equal to the own attempt it tells the die that the peer holds its request, and the pattern bit adds that
+  the peer's lanes send the pattern.
+* A cold train request without the held bit and with the held attempt also restarts the training when it
+  arrives in align, ping, link-up or up. Only a peer that was reset and came back with the same attempt number
+  sends it. This relies on sideband delays far below the length of the pattern step.
+* Every other training message is taken only when its attempt equals the held peer attempt and its echo
+  equals the own attempt. Such a message also tells the die that the peer holds its request, and a result
+  tells it that the peer's lanes send the pattern.
+* Only the first copy of a result and of a link-up message is kept. A credit message replaces the held values
+  of its class.
+
+Each state sends its messages as one burst. A burst goes out on entry to the state, when its content changes
+(the own result becomes ready, the own receiver locks), and again 256 cycles after the previous burst ended,
+until the state is left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Burst
+   * - request
+     - a retrain message once, if this die started the retrain from up, then a train request
+   * - pattern
+     - a train request with the pattern bit, or the result once the own result is ready
+   * - result
+     - the result
+   * - align
+     - the result, then locked once the own receiver has locked in this state
+   * - ping
+     - locked, until the die receives a flit-mode marker
+   * - link-up
+     - nine credit messages for classes 0 to 8 in order, then the link-up message
+   * - up, back-off, disabled
+     - nothing
+
+``TRAIN_TIMEOUT`` must cover the pattern step, which is the wait for the peer's pattern, ``PATTERN_WORDS``
+cycles and several resend periods.
+
+Pattern test
+~~~~~~~~~~~~
+
+The lanes send the pattern from entry to the pattern state. The test window opens once the die knows that the
+peer's lanes send the pattern (the peer's train request with the pattern bit, or its result). A receive lane
+is good when, ``PATTERN_WORDS + 1`` cycles after the window opened, it is aligned on pattern words and has
+shown no more wrong words since the window opened than ``PATTERN_WORDS`` bits 23:16 allow. Every word is
+checked against the pattern heard on that lane. A die keeps its lanes in pattern mode until it holds the
+peer's result, so the peer's window is always covered.
+
+Receive lane ``p`` counts as straight when it is good and hears lane number ``p``, and as crossed when it is
+good and hears ``17 - p``. The die receives reversed when more lanes are crossed than straight. Lanes that hear
+any other number are left out. The result mask is given in the peer's transmit numbering, so for a crossed
+lane ``p`` the bit is ``17 - p``.
+
+Width and lane maps
+~~~~~~~~~~~~~~~~~~~
+
+Both dies compute the same choice from the two masks and the two maximum widths:
+
+* The good count is the smaller of the number of lanes in the peer's result (own transmit lanes heard good)
+  and in the own result (peer transmit lanes heard good).
+* The width is the largest of x16, x8 and x4 that is not above the good count and not above either die's
+  maximum width. With fewer than four good lanes the training fails.
+* Logical lane ``i`` is sent on the ``i``-th set bit of the peer's result and received from the ``i``-th set
+  bit of the own result, both counted from lane 0 in the sender's numbering.
+
+The width, the lane sets and the reversal change only in the result state and stay fixed while flits run.
+
+Round trip
+~~~~~~~~~~
+
+In the ping state each die sends idle and control flits. Once it has received a flit-mode marker from the
+peer, it sends a ping (link message operation 1) with a tag that counts its pings. Only one ping is in flight.
+A ping without an echo of its tag after 256 cycles is replaced by a new one with the next tag. In the ping,
+link-up and up states every ping received is answered with an echo (operation 2) carrying the same tag and the
+low 32 bits of the ping's arrival stamp minus its launch stamp. An echo not yet sent is replaced by the answer
+to a newer ping, and an echo waiting to be sent goes out before a ping.
+
+With launch stamp ``t1`` of the ping, its arrival ``t2``, launch ``t3`` of the echo and its arrival ``t4``,
+the echo with the expected tag gives:
+
+* lane round trip = ``(t4 - t3) + (t2 - t1)``, computed on the low 32 bits of the stamps, so that the two
+  dies' counters may differ by any offset,
+* one-way delay D = lane round trip / 2, rounded down, shown in ``RTT`` bits 31:16,
+* flit round trip = lane round trip + 2 x (W + 2), shown in ``RTT`` bits 15:0, where W is the flit time of 4,
+  8 or 16 cycles at x16, x8 or x4 and 2 is the receive CRC check after the last beat.
+
+Both register fields saturate at 65535. The die moves to link-up with its first measurement. As set out
+under Link messages, the lane round trip runs from the launch of a flit to its arrival stage in both
+directions.
+
+Cold and warm link-up
+~~~~~~~~~~~~~~~~~~~~~
+
+In link-up each die sends its credit advertisement and the link-up message until it commits. When it holds
+all ten of the peer's messages:
+
+1. The link-up is cold when the own cold flag or the cold bit of the peer's link-up message is set.
+2. At a cold link-up the die drops its transmit queues, flushes its receive buffer, restarts its sequence
+   numbers and loads the peer's credit advertisement, all in one cycle. Traffic in flight is aborted as set
+   out for each port below.
+3. In the next cycle, or at once for a warm link-up, the die sets the up flag in the flits it sends and from
+   then on accepts payload flits.
+4. The die commits when a good flit with the up flag arrives while its own up flag is set. It enters up,
+   clears its cold flag and its count of failed trainings, and only now sends payload flits.
+
+A warm link-up keeps queues, buffer contents, sequence numbers and credits. The cold flag is set by reset, by
+``CTRL.link_en`` at 0, after ``COLD_AFTER`` failed trainings in a row, and on leaving request when the peer's
+train request carried the cold flag. Only a commit clears it. Because a die keeps its cold flag until it
+commits, a training that breaks after one die has cold-started and before the other has committed is cold
+again on both dies. A lost link-up message therefore cannot leave one die cold-started and the other with old
+state.
+
+Retrain and failure
+~~~~~~~~~~~~~~~~~~~
+
+From up a die retrains on any of these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Trigger
+     - Condition
+     - Retrain message sent
+   * - CRC errors
+     - CRC errors reach the threshold of ``CRC_THRESH`` within one window
+     - yes
+   * - marker errors
+     - marker errors of one physical lane reach ``MARKER_THRESH`` within one window
+     - yes
+   * - register
+     - ``CTRL.retrain`` is written with 1
+     - yes
+   * - peer
+     - a retrain message, or a new train request
+     - no
+
+Error windows are fixed, back to back and ``CRC_THRESH`` bits 15:0 cycles long, and the first starts when the
+die enters up. The counts restart in every window. A threshold of 0 disables its trigger. A retrain is counted
+in ``CNT_RETRAIN`` and goes to request with the next attempt number. It is warm unless a cold condition holds.
+A change of ``CTRL.max_width`` takes effect at the next training.
+
+``CTRL.retrain`` in any state from request to link-up restarts the training without counting a failure, and
+in back-off it ends the wait. A failed step (a timeout, or fewer than four good lanes) is counted in
+``CNT_TRAIN_FAIL``, sets the training failure flags and waits in back-off.
+
+Status
+~~~~~~
+
+The state, width, up flag, cold flag and reversal are shown in ``STATUS``, the lanes in use in ``LANE_TX`` and
+``LANE_RX``, and the last measurement in ``RTT``. The width, lane sets and reversal keep their values from the
+last training until the next result state. ``RTT`` keeps its value until the next measurement. ``STATUS.cold``
+is the die's own cold flag. Once the request step is done it shows whether the coming link-up is cold, but
+before that the peer's flag can still make it cold.
 
 Error behaviour
 ---------------
 
+A received flit that fails either CRC, or that passes both CRCs but breaks one of the rules below, is dropped
+whole, header included. It gives no message, no credit return, no control message and no up flag, and it is
+counted once as a CRC error (``CNT_CRC`` and the CRC retrain threshold). Such a flit causes no nak by itself.
+
 .. list-table::
    :header-rows: 1
+   :widths: 45 55
 
    * - Error
      - Behaviour
    * - flit fails CRC0 or CRC1
-     - dropped whole, header included, CRC error counter incremented; it causes no nak by itself
-   * - good payload flit with a malformed slot map
-     - dropped and counted as a CRC error
-   * - marker word wrong on a lane
+     - dropped whole, counted as a CRC error
+   * - slot map with code 3, a body slot without a head or body before it, or a message over five slots (any
+       flit kind)
+     - dropped whole, counted as a CRC error
+   * - flit kind 3
+     - dropped whole, counted as a CRC error
+   * - payload flit with a head whose length differs from its run of head and body slots in the map
+     - dropped whole, counted as a CRC error
+   * - payload flit with a head of class 9 to 14, or of class 15 with an operation other than credit
+     - dropped whole, counted as a CRC error
+   * - payload flit whose header credit count is not zero and names a class above 8
+     - dropped whole, counted as a CRC error
+   * - control flit whose slot map does not mark slot 0 as the head of a one-slot message
+     - dropped whole, counted as a CRC error
+   * - flit cut short by the next start of flit before its fourth beat
+     - dropped whole, counted as a CRC error
+   * - payload flit that finds all three receive flit buffers busy
+     - dropped whole, counted as a CRC error
+   * - good payload flit while the die's up flag is clear
+     - ignored without a count (no messages, credits or sequence update)
+   * - marker word wrong on a lane after lock (code, logical lane or count)
      - marker error counter of that physical lane incremented
-   * - no marker for two marker intervals
-     - marker error on every active lane
+   * - no marker cycle for ``max(2 x AM_INTERVAL, 64)`` word cycles after lock
+     - marker error on every active lane, then the count starts again
    * - control word corrupted on a minority of lanes
      - still taken as a control word
-   * - bad sideband CRC
-     - message dropped
+   * - bad sideband CRC, or sideband opcode 0 or 8 to 15
+     - message dropped, ``CNT_SB_DROP`` incremented
+   * - training message from an earlier attempt
+     - ignored without a count
    * - lost sideband message
      - the step resends it, or times out and training restarts after back-off
    * - lane dead or too noisy in the pattern test
@@ -523,17 +796,25 @@ Error behaviour
    * - peer die reset
      - seen as a lost link (CRC and marker errors, then retrain), followed by a cold link-up
 
+Up to three CRC errors can arise in one cycle. They are queued and counted one per cycle, so none is lost.
+When a die leaves flit mode (a retrain, link enable cleared, or a reset), the flit on its lanes may be cut
+short in any beat. The peer drops it as a CRC failure. Every flit that is sent whole carries good CRCs.
+
 Until replay is built, a payload flit lost to a CRC failure is not resent, and its messages and credit return
-are lost.
+are lost. This includes the payload flits in flight in either direction when the link drops for a warm
+retrain.
 
 Reset
 -----
 
 While ``rst_ni`` is low, and in the cycle it is released and the two following cycles of synchronization,
-every valid and ready output is low, every lane drives zero, the sideband is idle and ``irq_o`` is low. No port
-accepts a transfer while the logic behind it is in reset. In the first cycle after the synchronizer releases,
-the registers read their reset values and accept writes. The stream and coherence inputs accept nothing until
-the link is up. With link enable at its reset value of 1 the die starts training at once, as a cold link-up.
+every valid and ready output is low, every lane drives zero, the sideband is idle and ``irq_o`` is low. No
+port accepts a transfer while the logic behind it is in reset. The internal reset is released at the second
+rising edge of ``clk_i`` after ``rst_ni`` rises, and ``pready_o`` rises at the third. An APB transfer that
+reaches its access phase earlier is held with wait states and then completes normally, so the first transfer
+completes at the fourth rising edge at the earliest. Like any read it returns the register values of the cycle
+before it completes. The stream and coherence inputs accept nothing until the link is up. With link enable at
+its reset value of 1 the die starts training at once, as a cold link-up.
 
 The peer sees a reset of this die as a lost link followed by a cold link-up. Traffic in flight in either
 direction may be lost at that cold link-up, within the rules of each port.
@@ -542,21 +823,33 @@ Stream port
 -----------
 
 Each beat accepted on ``s_axis`` becomes one stream message and appears on the far die's ``m_axis`` with the
-same TDATA, TKEEP, TLAST, TID and TDEST, in order. ``s_axis_tready`` is high only while the transmit queue has
-room, the link is up and the stream is enabled. ``m_axis`` supports full backpressure.
+same TDATA, TKEEP, TLAST, TID and TDEST, in order. ``s_axis_tready_o`` comes from a flop and is high in a
+cycle only when, in the cycle before, the link was up, ``CTRL.stream_en`` was 1, no cold link-up took place
+and the transmit queue had room after that cycle's transfers. The one exception is the tail of a packet cut by
+a cold link-up, described below. ``m_axis`` supports full backpressure, and a beat stays unchanged until it is
+taken. When the link drops for a warm retrain, queued beats wait and none is dropped from the queue.
 
-At a cold link-up the transmit queue is dropped. If an input packet was open (a beat without TLAST was accepted
-since the last TLAST), the remaining input beats of that packet are accepted and dropped up to and including
-its TLAST, and counted as dropped. On the output, beats already received are still delivered. If an output
-packet is then open, one beat with TLAST 1, TKEEP all zero and the same TID and TDEST ends it and is counted as
-aborted. A packet cut by a cold link-up therefore never joins a later one.
+At a cold link-up the transmit queue is dropped, together with a beat accepted in the cold link-up cycle. If
+an input packet was open (a beat without TLAST was accepted since the last TLAST), the remaining input beats of
+that packet are accepted and dropped up to and including its TLAST, with ``s_axis_tready_o`` high even while
+the link is down or the stream is disabled. Every dropped beat is counted in ``CNT_DROPPED``. On the output,
+beats already received are still delivered. If an output packet is then open, one beat with TLAST 1, TKEEP and
+TDATA zero and the same TID and TDEST ends it and is counted in ``CNT_ABORTED`` when it is taken. No new beat
+is delivered before it. A packet cut by a cold link-up therefore never joins a later one.
 
 Coherence port
 --------------
 
 Each class (request, snoop, response) is a separate port in each direction. A message carries a 120-bit
-payload, and 64 bytes of data when ``has_data`` is set. The adapter does not interpret it. Order is kept per
-class. At a cold link-up queued transmit messages are dropped and counted.
+payload, and 64 bytes of data when ``has_data`` is set. The adapter does not interpret it. A message without
+data takes one slot and one with data takes five. Order is kept per class. ``coh_*_tx_ready_o`` follows the
+rule of ``s_axis_tready_o`` with ``CTRL.coh_en`` as the enable. ``coh_*_rx_has_data_o`` repeats the sender's
+flag, and ``coh_*_rx_data_o`` is zero when it is clear. A class that is not drained stops only itself, so a
+stalled response port never blocks the request or snoop ports, and the reverse.
+
+At a cold link-up the messages in the three transmit queues are dropped, together with a message accepted in
+the cold link-up cycle, and each is counted in ``CNT_COH_LOST``. Messages already received are still
+delivered.
 
 AXI4 ports (not yet built)
 --------------------------
@@ -581,17 +874,669 @@ master sends a sync control flit carrying its launch stamp ``t1``, and the slave
 ``t1 + D`` minus its own arrival stamp and answers with a sync acknowledge. The rules below settle cases found
 in review and bind the design.
 
-* A sync, ping or echo flit is launched in the cycle its stamp predicts. A nak word is held from the moment
-  such a flit is stamped until its first word has left, and a marker is announced a flit ahead.
+* A sync flit is stamped and launched by the same rules as a ping or echo flit.
 * When a sync arrives while the slave's stream acceptance is open, the slave closes acceptance, lets the
   accepted beats leave, sends the acknowledge as a control flit and opens acceptance again. A lost acknowledge
   is thus answered on the master's retry.
 * The guaranteed stream share is one or two beats per flit. A write of three or more is refused with an error
   status and the old value kept, so at least five slots of every flit remain for the other classes.
-* A request for N outside 24 to 64 or below the trained minimum is refused with an error status and the old
-  value kept.
+* A request for N outside that range or below the trained minimum is refused with an error status and the
+  old value kept.
 
 Registers
 ---------
 
-The register map is given in the register section that follows this document's data path sections.
+The registers sit on the APB4 port and are clocked by ``clk_i``. Every register is one aligned 32-bit word.
+Outside the first cycles after reset (see Reset) every transfer completes without wait states. A read returns
+the value the register held in the cycle before the access cycle that completes the transfer, and a write
+takes effect at the clock edge that completes it.
+
+A transfer is answered with ``pslverr_o`` and has no effect when the address is not listed below or is not a
+multiple of four, or when it writes ``MBOX_TX_HI`` while ``MBOX_STATUS.tx_busy`` is set. Writes to read-only
+registers and fields are ignored without an error, and reserved fields read as zero. ``pstrb_i`` selects the
+bytes written, and a write-one bit acts only when its byte strobe is set. ``pprot_i`` is ignored.
+
+Access types:
+
+* RW: read and write.
+* RO: read only.
+* W1C: write one to clear. An event in the same cycle as the clear wins, so no event is lost.
+* W1S: write one to trigger. The bit reads as zero.
+* RC: error counter. It saturates at all ones, and any write to it clears it whatever the strobes. An event in
+  the cycle of the clear is counted after the clear.
+
+Registers and fields that belong to later work (replay, deterministic latency and time, the AXI4 bridge) are
+marked as such.
+They hold their values but have no effect in this release, and their counters read zero.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 7 14 7 8 44
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - CTRL
+     - 0
+     - link_en
+     - RW
+     - 1
+     - Link enable. Clearing it disables the link, and the next link-up after it is set again is cold.
+   * -
+     -
+     - 1
+     - retrain
+     - W1S
+     - 0
+     - Writing 1 requests one retrain.
+   * -
+     -
+     - 3:2
+     - max_width
+     - RW
+     - 2
+     - Widest width training may choose: 0 is x4, 1 is x8, 2 is x16. A write of 3 is stored as 2. Taken up by
+       the next training.
+   * -
+     -
+     - 4
+     - det_mode
+     - RW
+     - 0
+     - Deterministic latency mode. Later work.
+   * -
+     -
+     - 5
+     - time_master
+     - RW
+     - 0
+     - This die is time master. Later work.
+   * -
+     -
+     - 8
+     - axi_en
+     - RW
+     - 1
+     - AXI4 bridge enable. Later work, the AXI ports are held idle.
+   * -
+     -
+     - 9
+     - stream_en
+     - RW
+     - 1
+     - AXI4-Stream enable. While 0, ``s_axis_tready_o`` stays low except for the tail of a cut packet.
+   * -
+     -
+     - 10
+     - coh_en
+     - RW
+     - 1
+     - Coherence port enable. While 0, the three ``coh_*_tx_ready_o`` stay low.
+   * - 0x004
+     - STATUS
+     - 3:0
+     - state
+     - RO
+     - 1
+     - Link state, codes as in the link state table. Reset (1) lasts one cycle.
+   * -
+     -
+     - 5:4
+     - width
+     - RO
+     - 0
+     - Width chosen by the last training, coded as in ``CTRL.max_width``.
+   * -
+     -
+     - 6
+     - up
+     - RO
+     - 0
+     - The link is up and payload flits may be sent.
+   * -
+     -
+     - 7
+     - cold
+     - RO
+     - 1
+     - The die's own cold flag.
+   * -
+     -
+     - 8
+     - reversed
+     - RO
+     - 0
+     - The peer's lanes arrive in reverse order.
+   * -
+     -
+     - 9
+     - credit_pending
+     - RO
+     - 0
+     - A written credit configuration (``CREDITc`` or ``POOL``) differs from the advertised one.
+   * -
+     -
+     - 23:16
+     - rxbuf_used
+     - RO
+     - 0
+     - Receive buffer entries in use, 0 to 128.
+   * - 0x008
+     - LANE_TX
+     - 17:0
+     -
+     - RO
+     - 0
+     - One bit per physical lane used to send.
+   * - 0x00C
+     - LANE_RX
+     - 17:0
+     -
+     - RO
+     - 0
+     - One bit per physical lane used to receive.
+   * - 0x010
+     - RTT
+     - 15:0
+     - rtt
+     - RO
+     - 0
+     - Flit round trip at the current width, in cycles.
+   * -
+     -
+     - 31:16
+     - one_way
+     - RO
+     - 0
+     - One-way lane delay D, in cycles.
+   * - 0xFFC
+     - ID
+     - 31:0
+     -
+     - RO
+     - 0x41470100
+     - Block identification.
+
+Deterministic latency (later work)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 15 7 12 7 8 43
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x020
+     - DET_N
+     - 6:0
+     -
+     - RW
+     - 64
+     - Deterministic latency N. Later work, and the range check with it.
+   * - 0x024
+     - STREAM_SHARE
+     - 1:0
+     -
+     - RW
+     - 2
+     - Stream beats per flit in deterministic mode. Later work, and the refusal of 3 with it.
+   * - 0x028
+     - TRAINED_MIN
+     - 31:0
+     -
+     - RO
+     - 0
+     - Trained minimum N. Later work, reads zero.
+
+Training and lane parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers feed the lane and training logic and take effect at once, so they should be changed while the
+link is disabled. A zero in ``AM_INTERVAL``, ``PATTERN_WORDS`` bits 15:0, the CRC window or
+``TRAIN_TIMEOUT`` is not supported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 15 7 12 7 8 43
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x030
+     - AM_INTERVAL
+     - 15:0
+     -
+     - RW
+     - 4096
+     - Least number of word cycles, nak words not counted, between flit-mode markers.
+   * - 0x034
+     - PATTERN_WORDS
+     - 15:0
+     - words
+     - RW
+     - 512
+     - Pattern test window, in cycles.
+   * -
+     -
+     - 23:16
+     - err_max
+     - RW
+     - 2
+     - Wrong words a lane may show and still pass the pattern test.
+   * - 0x038
+     - CRC_THRESH
+     - 15:0
+     - window
+     - RW
+     - 4096
+     - Error window, in cycles, for the CRC and marker retrain triggers.
+   * -
+     -
+     - 23:16
+     - thresh
+     - RW
+     - 8
+     - CRC errors within one window that start a retrain. 0 disables the trigger.
+   * - 0x03C
+     - MARKER_THRESH
+     - 7:0
+     -
+     - RW
+     - 4
+     - Marker errors on one lane within one window that start a retrain. 0 disables the trigger.
+   * - 0x040
+     - TRAIN_TIMEOUT
+     - 19:0
+     -
+     - RW
+     - 20000
+     - Cycles allowed for each training step.
+   * - 0x044
+     - BACKOFF
+     - 19:0
+     -
+     - RW
+     - 2000
+     - Cycles between a failed training and the next attempt.
+   * - 0x048
+     - COLD_AFTER
+     - 3:0
+     -
+     - RW
+     - 3
+     - Failed trainings in a row after which the die sets its cold flag. 0 disables this rule.
+   * - 0x04C
+     - REPLAY_TIMEOUT
+     - 15:0
+     -
+     - RW
+     - 1024
+     - Replay timeout in cycles. Later work.
+
+Arbitration and credits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The weights take effect at once. The credit registers describe this die's receive buffer as advertised to the
+peer. A write changes only the pending copy in the low fields. The advertised copy in the high fields is sent
+in the link-up step and used for this die's urgency trigger. It follows the pending copy in every cycle in
+which ``STATUS.up`` is 0, ``STATUS.state`` is not 7 (link-up), and either ``STATUS.cold`` is 1 or the state
+is 0 (disabled). A write therefore never changes live credit state, and a value written while the link is up
+or during a warm retrain stays pending until the next cold link-up, as ``STATUS.credit_pending`` shows.
+Software must keep the sum of the nine reservations and the pool at or below 128.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 7 15 7 8 41
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x050
+     - WEIGHT0
+     - 4c+3:4c
+     - weight of class c
+     - RW
+     - 1
+     - Arbiter weight of class ``c`` (0 to 7). The register resets to 0x11111111.
+   * - 0x054
+     - WEIGHT1
+     - 3:0
+     - weight of class 8
+     - RW
+     - 1
+     - Arbiter weight of class 8.
+   * - 0x058
+     - POOL
+     - 7:0
+     - pool
+     - RW
+     - 92
+     - Shared entries, pending (128 minus the nine reservations of 4).
+   * -
+     -
+     - 15:8
+     - active_pool
+     - RO
+     - 92
+     - Shared entries as advertised.
+   * - 0x060 + 4c
+     - CREDITc (c = 0 to 8)
+     - 7:0
+     - reserved
+     - RW
+     - 4
+     - Entries reserved for class ``c``, pending.
+   * -
+     -
+     - 15:8
+     - cap
+     - RW
+     - 92
+     - Most shared entries class ``c`` may hold, pending. The reset value is the whole pool, because one class
+       at full rate on long wires needs about 95 entries.
+   * -
+     -
+     - 23:16
+     - active_reserved
+     - RO
+     - 4
+     - Reserved entries as advertised.
+   * -
+     -
+     - 31:24
+     - active_cap
+     - RO
+     - 92
+     - Cap as advertised.
+
+Error counters
+~~~~~~~~~~~~~~
+
+All counters are RC and reset to zero. The marker counters are 16 bits wide and the others 32 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Address
+     - Name
+     - Bits
+     - Counts
+   * - 0x100
+     - CNT_CRC
+     - 31:0
+     - Received flits dropped as CRC errors (see Error behaviour).
+   * - 0x104
+     - CNT_RETRAIN
+     - 31:0
+     - Retrains started from the up state, for any reason.
+   * - 0x108
+     - CNT_TRAIN_FAIL
+     - 31:0
+     - Failed training steps.
+   * - 0x10C
+     - CNT_NAK
+     - 31:0
+     - Naks. Later work, reads zero and ignores writes.
+   * - 0x110
+     - CNT_REPLAY
+     - 31:0
+     - Replays. Later work, reads zero and ignores writes.
+   * - 0x114
+     - CNT_TIMEOUT
+     - 31:0
+     - Replay timeouts. Later work, reads zero and ignores writes.
+   * - 0x118
+     - CNT_LATE
+     - 31:0
+     - Late deterministic beats. Later work, reads zero and ignores writes.
+   * - 0x11C
+     - CNT_DROPPED
+     - 31:0
+     - Stream input beats dropped at cold link-ups: the beats in the transmit queue, a beat accepted in the
+       cold link-up cycle, and the rest of a cut input packet.
+   * - 0x120
+     - CNT_ABORTED
+     - 31:0
+     - Stream output packets ended by an abort beat, counted when the beat is taken.
+   * - 0x124
+     - CNT_COH_LOST
+     - 31:0
+     - Coherence messages dropped from the transmit queues at cold link-ups, including a message accepted in
+       the cold link-up cycle.
+   * - 0x128
+     - CNT_SB_DROP
+     - 31:0
+     - Received sideband messages dropped for a bad CRC-8 or an opcode other than 1 to 7.
+   * - 0x140 + 4p
+     - CNT_MARKERp (p = 0 to 17)
+     - 15:0
+     - Marker errors on physical lane ``p``.
+
+Error status and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ERR_STATUS`` bits are set by their events. ``INT_STATUS`` collects events in the same way, and ``irq_o`` is
+high while any ``INT_STATUS`` bit is set together with its ``INT_ENABLE`` bit. ``irq_o`` is driven from a flop
+and follows the event by two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 12 6 15 7 7 44
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Set when
+   * - 0x014
+     - ERR_STATUS
+     - 0
+     - train_fail
+     - W1C
+     - 0
+     - A training step failed.
+   * -
+     -
+     - 1
+     - rxbuf_overflow
+     - W1C
+     - 0
+     - A message arrived at a full receive buffer and was dropped (only possible if the peer breaks its
+       credits).
+   * -
+     -
+     - 2
+     - sb_drop
+     - W1C
+     - 0
+     - A received sideband message was dropped.
+   * -
+     -
+     - 3
+     - stream_drop
+     - W1C
+     - 0
+     - Stream input beats were dropped at a cold link-up.
+   * -
+     -
+     - 4
+     - stream_abort
+     - W1C
+     - 0
+     - An abort beat ended a stream output packet.
+   * -
+     -
+     - 5
+     - coh_lost
+     - W1C
+     - 0
+     - Coherence messages were dropped at a cold link-up.
+   * - 0x018
+     - INT_STATUS
+     - 0
+     - link_up
+     - W1C
+     - 0
+     - ``STATUS.up`` rose.
+   * -
+     -
+     - 1
+     - link_down
+     - W1C
+     - 0
+     - ``STATUS.up`` fell.
+   * -
+     -
+     - 2
+     - train_fail
+     - W1C
+     - 0
+     - A training step failed.
+   * -
+     -
+     - 3
+     - retrain
+     - W1C
+     - 0
+     - A retrain started from the up state.
+   * -
+     -
+     - 4
+     - mbox_rx
+     - W1C
+     - 0
+     - A mailbox message was received, also when it was dropped as an overrun.
+   * -
+     -
+     - 5
+     - mbox_tx_done
+     - W1C
+     - 0
+     - The mailbox message was handed to the sideband output register.
+   * -
+     -
+     - 6
+     - error
+     - W1C
+     - 0
+     - Any ``ERR_STATUS`` bit was set by an event.
+   * - 0x01C
+     - INT_ENABLE
+     - 6:0
+     -
+     - RW
+     - 0
+     - One enable per ``INT_STATUS`` bit.
+
+Time and mailbox
+~~~~~~~~~~~~~~~~
+
+A read of ``TIME_LO`` returns bits 31:0 of the time counter (``time_o``) and latches bits 63:32 into
+``TIME_HI`` in the same cycle, so reading ``TIME_LO`` and then ``TIME_HI`` gives one consistent 64-bit value.
+
+The sideband pins belong to the register block, which adds and checks the CRC-8 of every message. Opcodes 1
+to 6 go to training and opcode 7 to the mailbox. A waiting training message is sent ahead of a waiting mailbox
+message. Software sends a mailbox message by writing ``MBOX_TX_LO`` and then ``MBOX_TX_HI``. The write to
+``MBOX_TX_HI`` sends, and ``tx_busy`` stays set until the message has been handed to the sideband output
+register. A received mailbox message lands in ``MBOX_RX_LO`` and ``MBOX_RX_HI`` and sets ``rx_valid``. While
+``rx_valid`` is set, a further message is dropped and sets ``rx_overrun``, and the stored one is kept. A
+message that arrives in the cycle in which ``rx_valid`` is cleared is stored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 7 12 7 8 44
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x200
+     - TIME_LO
+     - 31:0
+     -
+     - RO
+     - 0
+     - Time counter bits 31:0.
+   * - 0x204
+     - TIME_HI
+     - 31:0
+     -
+     - RO
+     - 0
+     - Time counter bits 63:32 as latched by the last ``TIME_LO`` read.
+   * - 0x210
+     - MBOX_TX_LO
+     - 31:0
+     -
+     - RW
+     - 0
+     - Mailbox payload bits 31:0 to send.
+   * - 0x214
+     - MBOX_TX_HI
+     - 19:0
+     -
+     - RW
+     - 0
+     - Mailbox payload bits 51:32 to send. A write sends the message.
+   * - 0x218
+     - MBOX_RX_LO
+     - 31:0
+     -
+     - RO
+     - 0
+     - Received mailbox payload bits 31:0.
+   * - 0x21C
+     - MBOX_RX_HI
+     - 19:0
+     -
+     - RO
+     - 0
+     - Received mailbox payload bits 51:32.
+   * - 0x220
+     - MBOX_STATUS
+     - 0
+     - rx_valid
+     - W1C
+     - 0
+     - A received message waits in ``MBOX_RX_LO`` and ``MBOX_RX_HI``.
+   * -
+     -
+     - 1
+     - rx_overrun
+     - W1C
+     - 0
+     - A message arrived while ``rx_valid`` was set and was dropped.
+   * -
+     -
+     - 2
+     - tx_busy
+     - RO
+     - 0
+     - A message written to ``MBOX_TX_HI`` has not yet been handed to the sideband output register.

@@ -1,0 +1,653 @@
+Aragonite-D2D microarchitecture
+===============================
+
+Each die holds one ``ag_top``, which contains six units and a reset synchronizer, all on ``clk_i``. On the
+transmit side ``ag_proto`` keeps one queue per class, ``ag_arb`` picks one message per cycle under the credit
+rules, ``ag_flit`` packs the messages into flits with header and CRCs, and ``ag_lane`` stripes, scrambles and
+maps the beats onto the 18 physical lanes. The receive side runs the same way back, through the shared receive
+buffer in ``ag_arb`` to the output FIFOs of ``ag_proto``. ``ag_train`` runs the link state machine over the
+sideband and steers the lanes and the flit layer. ``ag_regs`` holds the APB registers and owns the sideband
+pins.
+
+::
+
+   protocol                                                                   lanes
+   ports     +----------+  queues  +---------+  picks   +---------+  beats  +---------+  18 x 32
+   <-------->| ag_proto |--------->| ag_arb  |--------->| ag_flit |-------->| ag_lane |<-------->
+             |          |<---------| (rxbuf) |<---------|         |<--------|         |
+             +----------+ by class +---------+ messages +---------+  beats  +---------+
+                                        ^                   ^                   ^
+                                        | cold start,       | control flits,    | mode, width,
+                                        | credits           | up flag           | maps
+                                        +---------+---------+-------------------+
+                                                  |
+   APB,      +----------+  config, status,  +----------+
+   sideband  | ag_regs  |<----------------->| ag_train |
+   <-------->|          |  sideband messages|          |
+             +----------+                   +----------+
+
+The external behaviour is set out in the interface specification. This document describes how the units
+build it, for the people who maintain them. Cycle counts below are read from the RTL. Where a figure comes
+from a run, the run is named.
+
+A few rules hold for every unit. Control state has an asynchronous active-low reset, and data registers that
+sit behind a reset valid bit have none. Every unit output comes from flops, except the pick handshake between
+``ag_proto``, ``ag_arb`` and ``ag_flit`` described under ``ag_arb``. Large storage sits behind the RAM
+wrappers. Small storage that is written and read in many places (deskew buffers, flit buffers, protocol FIFOs)
+is built from flops.
+
+ag_lane
+-------
+
+The lane unit is split by job:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``ag_lane``
+     - configuration registers, static lane selects, instances
+   * - ``ag_lane_tx``
+     - word planning, striping, scrambling, control words, transmit lane map
+   * - ``ag_lane_rx``
+     - one per physical lane: input register, 32-offset search, lock, aligned word, pattern checker
+   * - ``ag_lane_deskew``
+     - start on a common marker, 18 elastic buffers of 8 words
+   * - ``ag_lane_destripe``
+     - receive lane map with reversal, control word majority, descrambling, beat assembly, lock check, marker
+       errors
+   * - ``ag_scrambler``
+     - one unrolled 32-bit step of x^23 + x^18 + 1, holding the keystream of the next data word
+
+Every configuration input (mode, width, maps, reversal, marker interval, pattern limits) is registered once in
+``ag_lane``. The maps become one-hot selects in that register stage, so the 18-way lane multiplexers on both
+sides are AND-OR trees with static selects.
+
+Transmit
+~~~~~~~~
+
+A planner decides the kind of every lane word three cycles before it is on ``lane_tx_o``: data, marker, nak,
+scrambled fill, pattern word, PRBS or zero.
+
+.. list-table:: Transmit pipeline
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - t - 1
+     - slot planned, marker and nak state updated
+   * - t
+     - ``tx_beat_ready_o`` high for word 0 of a beat, beat taken into the beat register
+   * - t + 1
+     - word selected for each logical lane, keystream XORed, control word inserted, lane map applied
+   * - t + 2
+     - word on ``lane_tx_o`` (``LaneTxLat``), ``tx_flit_launch_o`` for the first word of a flit
+   * - r, r + 3
+     - ``tx_nak_req_i`` in cycle r, earliest nak word on the lanes and ``tx_nak_sent_o`` in r + 3
+   * - h, h + 3
+     - ``tx_nak_hold_i`` high in cycle h, no nak word from h + 3 on while the hold stays high
+
+The planner follows these rules:
+
+- In flit mode a counter holds the word cycles since the last marker. Nak words do not advance it. At the
+  first word of every flit the next marker is armed when the count plus one flit time reaches
+  ``am_interval_i``, and the armed marker goes out immediately before the next flit. Because nak words are
+  not counted, arming one flit ahead gives exactly the first boundary at which the interval has passed.
+- On entry to flit mode the planner sends one flit time of scrambled fill, then the first flit-mode marker.
+- ``tx_marker_notice_o`` is high while a marker is armed or in the two plan registers, and during the fill.
+  It therefore rises at least one flit time before every flit-mode marker and falls after it.
+- A nak request is kept in a one-deep pending register. A second request replaces its sequence, so one nak
+  word carries the newest sequence. A nak word may take any planned slot except a marker and the slot after a
+  marker. Requests outside flit mode are dropped.
+- Every marker and nak word delays ``tx_beat_ready_o`` by one cycle. Nothing else stalls it.
+
+Each physical lane has its own scrambler. In align and flit modes it is seeded with the seed of the logical
+lane it carries, and in pattern mode with the seed of the physical lane. The seed is loaded by every marker and
+every pattern word. The scrambler stores only the 32 keystream bits of the next word, because the state after
+a word is its last 23 keystream bits.
+
+Receive
+~~~~~~~
+
+.. list-table:: Receive pipeline
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Stage
+     - Step
+     - Cycle
+   * - input
+     - lane word registered per physical lane
+     -
+   * - window
+     - previous and current word as a 64-bit window, all 32 offsets compared
+     -
+   * - align
+     - aligned word at the locked offset
+     -
+   * - deskew
+     - 8-word buffer per lane, common read pointer, output register (two cycles for the latest lane)
+     - e
+   * - unmap
+     - logical lanes selected with reversal, marker and nak codes flagged
+     - e + 1
+   * - control
+     - majority vote, framing, ``rx_flit_arrive_o`` for the first word of a flit
+     - e + 2
+   * - beat
+     - descrambled and written into the beat register, ``rx_beat_valid_o``
+     - e + 3 (x16), e + 4 (x8), e + 6 (x4)
+
+Alignment compares the 32 offsets in parallel and picks the lowest hit with a prefix-OR tree. An offset locks
+when it hits again exactly 32 words later in pattern mode, 16 words later in align mode, or at any distance in
+flit mode. The offset is kept across the change from align to flit mode, and any other mode change drops it.
+We checked with a bit-level model that the align stream (marker and 15 scrambled words, all 16 logical lanes,
+all 128 counts) and the pattern stream (all 18 lanes) hit only at the true word boundary.
+
+The pattern checker starts at the first aligned word of a lane, which gives the lane number heard. From then
+on position 0 of every 32-word block is compared with the pattern word and positions 1 to 31 with the
+keystream. Wrong words are counted and saturate at 255. ``pattern_clear_i`` zeroes the count and keeps the
+alignment.
+
+The deskew waits until every active lane is aligned. The first marker seen on any active lane, with count C,
+sets the start count to C + 1. Each lane starts writing at its own marker with that count, so entry 0 of every
+buffer holds the same marker. One cycle after the last lane has started, all buffers are read together, and
+from then on each is written and read every cycle. A lane that starts more than seven cycles after the first
+restarts the deskew on the next marker.
+
+After the release, the start marker and the next two markers must be right on every active lane, and the
+third raises ``rx_locked_o``. A wrong marker or a marker loss before that restarts the deskew. The lock then
+holds until the mode leaves align and flit. Marker errors are counted only after lock. The loss timer counts
+data and nak cycles and fires after ``max(2 x am_interval_i, 64)`` of them. The floor of 64 keeps short
+intervals at x4, where a flit with its marker takes 17 cycles, from raising false errors.
+
+The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
+is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
+The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
+cycles.
+
+Storage and checks
+~~~~~~~~~~~~~~~~~~
+
+The deskew holds 18 x 8 words of 32 bits in flops. The unit has 18 transmit scramblers, 18 pattern checkers
+and 16 descramblers.
+
+Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly
+``LaneTxLat`` cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker
+together, no gap in the flit word stream, a data word with the flit start after every flit-mode marker, no
+deskew overflow or underflow, the first released word is the start marker, one-to-one lane maps, offset held
+once locked, one word class per cycle after the vote, and known values on ready, lock and lane outputs.
+
+Later work: the nak request is tied off in ``ag_top`` and the nak outputs are unread until replay is built.
+
+Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
+register-to-register path is 29 two-input gates in ``ag_lane_tx`` (marker interval compare), 27 in
+``ag_lane_rx`` (pattern error count), 31 in ``ag_lane_deskew`` (start count) and 24 in ``ag_lane_destripe``.
+
+ag_train
+--------
+
+``ag_train`` holds the link state machine, the peer state and the resend logic. Four sub-modules do the rest:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``ag_train_sb``
+     - builds and parses the 52-bit payloads, holds the transmit message until taken, registers received
+       messages
+   * - ``ag_train_map``
+     - samples the pattern checkers, finds reversal, chooses the width and both lane maps
+   * - ``ag_train_rtt``
+     - sends pings, answers them with echoes, computes the round trip
+   * - ``ag_train_err``
+     - counts CRC and marker errors per window while the link is up
+
+The state register, the 8-bit attempt number, the cold flag, a 4-bit count of failed trainings and a 20-bit
+saturating step timer make up the control state. Received messages are qualified against the held peer
+attempt and the own attempt in the cycle in which ``ag_train_sb`` presents them. The peer's request, result
+mask, locked message, nine credit messages and link-up message are held in flops until the next entry to
+request.
+
+Each state sends one burst of messages. A 4-bit burst index walks the messages of the burst, one per cycle in
+which the sideband takes a message, and a 9-bit counter restarts the burst 256 cycles after it ended. The
+burst also restarts on entry to a state and when the own result or the own lock appears. A retrain started by
+this die is remembered with the old attempt and echo and sent once at the head of the request burst.
+
+.. list-table:: Training pipelines
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Path
+     - Cycles
+   * - sideband pins to ``ag_train_sb`` output
+     - 3 (two in ``ag_regs``, one in ``ag_train_sb``)
+   * - ``ag_train_sb`` output to ``sb_tx_valid_o`` at the pins
+     - 1
+   * - pattern window opened to checker sample
+     - ``pattern_words`` + 1
+   * - sample to own result ready
+     - 2
+   * - entry to the result state to width and maps
+     - 3 (choose, positions, maps)
+   * - echo on ``ctrl_rx_valid_i`` to ``done`` and ``rtt``
+     - 3
+   * - error count over threshold to retrain
+     - 1
+
+``ag_train_map`` counts the straight and crossed lanes, picks the reversal by majority and then builds each map
+from prefix counts of the masks: lane ``n`` takes logical position ``k`` when ``k`` set bits lie below it. No
+loop searches for the ``i``-th set bit. The width follows from the smaller count and both maximum widths.
+
+``ag_train_rtt`` keeps one ping in flight with a 9-bit retry timer of 256 cycles and one pending echo, which a
+newer ping replaces. It works on the low 32 bits of the stamps. The lane round trip is registered, then
+saturated to 16 bits, halved for D and extended by 2 x (width cycles + 2) for the flit round trip.
+
+``ag_train_err`` runs fixed windows of ``crc_window`` cycles from entry to up. The CRC count and one count per
+physical lane are 8 bits, saturate, and restart at each window with that cycle's events. The threshold compare
+is on the registered counts.
+
+At link-up ``cold_start_o`` pulses for one cycle with ``peer_adv_o`` loaded in the same cycle, and
+``up_flag_o`` rises one cycle later, at once for a warm link-up. ``peer_expected_seq_o`` is loaded with the up
+flag. Every output is registered.
+
+Assertions: the link is up only with the up flag, the up flag only with flits running and all peer messages
+held, the cold start is a single pulse before the up flag and followed by it, no cold flag while up, commit
+only on a good flit with the up flag, maps and width stable while flits run, lanes off in disabled, the reset
+state lasts one cycle, the pattern clear only in pattern mode, one ping in flight, a stable transmit message
+while not taken on the sideband and on the control message port, and a map choice only after the own result.
+In ``ag_train_map`` the lane counts of both maps equal the chosen width.
+
+Later work: ``peer_expected_seq_o`` is for replay and is unread in ``ag_top``. Sync and sync acknowledge
+messages for time transfer are not sent, and the trained minimum N is not computed.
+
+ag_flit
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Job
+   * - ``ag_flit_pack``
+     - slot packer with two flit images, message cap per width, ``pack_slots_free_o``
+   * - ``ag_flit_send``
+     - flit choice, header, sequence numbers, launch stamp, CRC insertion, beat serializer, nak hold
+   * - ``ag_flit_recv``
+     - framing, buffer allocation, header and map decode, CRC check, verdict and its outputs
+   * - ``ag_flit_extract``
+     - three flit buffers, extraction queue, one message per cycle in slot order
+   * - ``ag_crc32_part``, ``ag_crc32_shift``
+     - CRC-32 XOR trees and 32 x 32 shifts, masks computed at elaboration
+
+The packer and the send path meet at a plain interface (message count, slot map, slots and a take strobe), so
+a replay unit can later sit between them and hand either the packed flit or an old one to the send path. The
+send path fills in the ack fields, the up flag and both CRCs on every send.
+
+Transmit
+~~~~~~~~
+
+The packer has two flit images, each a slot image, a slot map and a message count. One is open and takes one
+pick per cycle in its next free slots. The open flit closes when it holds 4, 8 or 15 messages or its 15 slots
+are used, and the other image, which is then empty, opens in the same cycle. The send path takes the closed
+flit when there is one and the open flit otherwise. ``pick_ready_o`` is high when the length of the offered
+message fits the free slots, so it depends on ``pick_msg_i`` within the cycle. ``pack_slots_free_o`` is
+registered and gives the free slots of the open flit. It shows zero only while a closed flit is waiting and
+the open one is full as well, so packing goes on while the send path waits for its choice. A pick in the cycle
+the send path takes the open flit opens the next flit at slot 0.
+
+The second image keeps picks flowing while a full flit waits for its choice. With one image, a flit at its cap
+would show no free slots until the send path took it, and no pick could be placed in that cycle. At x16 and x8
+that loses one cycle per flit, and the ``rate_x16`` and ``rate_x8`` runs then saw flits of 3 and 4 (7 and 8)
+messages in turn. The take changes only packer registers, so no path runs from the lane ready to the arbiter.
+
+The send path chooses the next flit in the cycle ``ag_lane`` takes beat 2 of the current one: a waiting
+control message once the nak hold has been high for four cycles, else the packed flit when the link is up, it
+holds a message or a header credit is waiting, and pacing allows it, else an idle flit. Pacing keeps the next
+payload flit ``m`` cycles away after a flit of ``m`` messages. While ``flit_en_i`` is low the send path
+rebuilds an idle flit every cycle with beat 0 in the output register and CRC0 computed from it, so a start of
+flit is waiting when ``ag_lane`` first raises ready.
+
+In the table, d is the choice, B the beat time (1, 2 and 4 cycles at x16, x8 and x4) and m is 1 when a
+marker precedes the next flit.
+
+.. list-table:: Transmit pipeline
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Step
+   * - d
+     - flit chosen, header and stamp formed, flit staged, beat 3 of the current flit loaded
+   * - d + 1
+     - header credit taken and patched in, CRC0 from beats 0 and 1 of the staged flit, beat 0 loaded when the
+       lane takes beat 3
+   * - d + 2
+     - CRC1 from beats 2 and 3
+   * - d + 2B + m
+     - beat 0 taken by ``ag_lane`` (CRC0 goes into beat 1 as it is loaded, CRC1 into beat 3)
+   * - d + 2B + m + 2
+     - first word on the lanes, ``tx_flit_launch_i``
+
+A pick accepted in cycle p joins the flit chosen at the first choice after p, which gives a pick-to-launch
+time of 2B + 3 + m cycles at best and 6B + 2 + m at worst, plus any nak words, when no pacing or control flit
+intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at worst
+10B + 2 + m cycles after it was accepted. This only happens while the flits leave full.
+
+The stamp of a control message is written at d as ``time_i + 2B + 2 + m``. After the choice the lane takes one
+beat per beat time, so this is the launch cycle as long as no nak word moves the lane. ``tx_nak_hold_o`` rises
+the cycle after a control message is accepted and stays high until its flit has launched. The control flit is
+chosen only after the hold has been high for four cycles, which covers a nak word that ``ag_lane`` planned
+just before the hold rose. A nak word can therefore wait behind a control flit for up to 6B + 8 cycles after
+the control message was accepted, which adds to the nak-to-replay time when the two meet.
+
+CRC
+~~~
+
+Each CRC covers 124 bytes. The CRC is affine in the data, so it is split into a linear part per byte field and
+a constant, the all-ones preset advanced over 992 zero bits and inverted. The linear part is an XOR tree per
+output bit whose masks are computed at elaboration by running the reflected register (0xEDB88320) backwards.
+On transmit two trees, over the first 64 bytes of a half and over the remaining 60, serve both halves in
+cycles d + 1 and d + 2. On receive one 64-byte tree runs on every beat with the CRC field of beats 1 and 3
+masked to zero. The result of beats 1 and 3 is rewound by 512 bits through a fixed 32 x 32 matrix and XORed
+with the registered result of beat 0 or 2. The deepest CRC path is one 512-input XOR tree, about nine levels of
+two-input XOR, between registers.
+
+Receive
+~~~~~~~
+
+.. list-table:: Receive pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - t
+     - beat b on ``rx_beat_i``, written to its flit buffer, CRC tree, message heads of this beat checked, at b
+       = 0 header and slot map decoded and the arrival stamp attached
+   * - t + 1
+     - CRC accumulated, at b = 3 the verdict taken and the flit queued for extraction
+   * - t + 2
+     - verdict outputs (``rx_crc_err_o``, ``rx_up_flag_o``, ``ctrl_rx_valid_o``, ``rx_credit_valid_o``,
+       ``rx_expected_seq_o``), first message picked
+   * - t + 3
+     - first message on ``rx_msg_o`` or ``rx_link_o``, then one per cycle
+
+The arrival stamp is ``time_i`` in the cycle of ``rx_flit_arrive_i``. The arrival pulse comes ahead of its
+start-of-flit beat by a number of cycles that a nak word inside beat 0 can change, so the stamp is held until
+the next start of flit takes it.
+
+Only payload flits take one of the three flit buffers, claimed when beat 0 shows the payload kind. Idle and
+control flits keep only their decoded header. A buffer is freed after its last message or, for a flit that is
+not extracted, at the verdict. Flits are extracted in arrival order from a queue of buffer numbers, and the
+extractor takes the lowest remaining head of the oldest flit each cycle. At x16, back-to-back payload flits of
+four messages hold a buffer for nine cycles, so three buffers are needed and enough. Extraction falls behind
+only when a flit carries more messages than its flit time has cycles, which happens after a width increase,
+and the sender's pacing keeps that backlog within the three buffers.
+
+The verdict rules and the cases counted as CRC errors are those of the specification's error table. Up to
+three errors (a bad verdict, a cut flit and a flit without a buffer) can meet in one cycle, so a 3-bit count
+queues them and ``rx_crc_err_o`` pulses once per cycle. A good payload flit is accepted while ``up_flag_i`` is
+high, whatever its sequence.
+
+``cold_start_i`` frees every buffer, drops the flit being collected and the extraction queue, clears the
+received sequence, restarts the transmit sequence at 0 and empties both packer images. The flit on the lanes
+and the one already staged still carry the old sequence number.
+
+Storage and checks
+~~~~~~~~~~~~~~~~~~
+
+The flit buffers are three images of 15 slots of 128 bits in flops. The two packer images and the staged
+transmit flit are three more.
+
+Assertions: a pick only into free slots, one header credit take per choice, never a message and a link
+message in one cycle, launch exactly when predicted and only then, the stamp equal to ``time_i`` at launch,
+the hold up while a control flit is in flight, a constant width while flits run, payload only while the link
+is up, one-slot control messages, pick lengths of 1 to 5, free slots consistent with the slots used, an empty
+second packer image unless a flit is closed, a closed flit never empty, an arrival pulse before every start of
+flit and only one per flit, claims and writes only of owned buffers, extraction only of busy buffers, and a
+bounded error queue.
+
+Later work: replay sits between packer and send path. The ack fields of received headers are not read, nak is
+never sent in the header, and there is no sequence check.
+
+Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000
+two-input cells and 11,900 flops) the longest path was the 64-bit stamp addition at the flit choice, mapped as
+a ripple adder. If the ASAP7 run shows it short of time, the two candidate stamps (with and without a marker)
+can be registered one cycle before the choice.
+
+ag_arb and ag_rxbuf
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``ag_arb``
+     - output stage towards ``ag_flit``, link credit message policy, pick order
+   * - ``ag_credit_tx``
+     - sender mirror of the far buffer (reservations, shared pool, caps, bubble rule)
+   * - ``ag_credit_rx``
+     - credits owed to the peer, header return and link credit message contents
+   * - ``ag_wrr``
+     - weighted round robin over the data classes
+   * - ``ag_rxbuf``
+     - 128-entry shared receive buffer, one linked list per class
+
+Receive buffer
+~~~~~~~~~~~~~~
+
+The buffer holds 128 messages of 640 bits in one ``ag_ram_1r1w``. A ring of 128 free entry numbers with head
+and tail pointers, head, tail and count per class, and a 7-bit next pointer per entry are flops. A write takes
+the entry at the free ring head and appends it to its class list. A read takes the head entry of the picked
+class and returns it to the free ring in the same cycle, so a write can reuse it from the next cycle on and the
+RAM never sees a read and a write of one address. One write and one read happen every cycle.
+
+Reads go round robin over the classes that hold a message and whose ``rx_class_ready_i`` is set.
+``cold_start_i`` flushes the buffer, and reads picked before the flush still complete with their ``freed_o``
+pulse. A message that arrives at a full buffer is dropped and ``rxbuf_overflow_o`` pulses one cycle later.
+
+Credits and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The mirror keeps per class the free reserved credits and the shared entries in use, and the free entries of
+the pool. It is loaded from ``peer_adv_i`` at the cold start. Header and link returns may arrive together and
+are added per class after one register stage. To keep the pool and cap compares off the arbiter path, the
+mirror registers flags of its refilled state (reserved at least one and two, shared use one and two below the
+cap, pool free at least one, two and three). The next cycle combines them with the class and kind of the one
+message taken in between. The result is exact, and an assertion compares it every cycle with the direct
+formula, so a class with credits can send in every cycle.
+
+``ag_arb`` has one registered output stage, loaded whenever it is empty or being taken. The room it plans with
+is the packer's free slots less the message being taken (free-after). A class is a candidate when its queue
+head is valid, it has a credit and its message fits the free-after room. With no room left every class with a
+message and a credit is a candidate for the next flit. The link credit message is picked first when its policy
+allows, and the weighted round robin serves the rest. The round robin gives class ``c`` up to its weight of
+picks per round and moves its pointer past every grant, so classes interleave within a round.
+
+Owed counts are 9 bits per class and rise two cycles after a read is picked. The header return (most owed
+class, ties to the lower class, at most 255) and both link message triggers are registered from the previous
+cycle's counts and held low for one cycle after any decrease, so a registered count is never above what is
+owed. A header take while the return is invalid carries nothing.
+
+.. list-table:: Latencies
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Path
+     - Cycles
+   * - queue head granted to ``pick_valid_o``
+     - 1
+   * - ``rx_msg_valid_i`` to earliest ``rx_valid_o``
+     - 3
+   * - read pick to ``rx_valid_o`` (``RxBufRdLat``)
+     - 2
+   * - read pick to owed count
+     - 2
+   * - read pick to ``hdr_credit_*``
+     - 3
+   * - credit return at the input to usable by a pick
+     - 2
+
+``tx_ready_o`` is the grant of the cycle in which a class is loaded into the stage. It depends on
+``pick_ready_i``, ``pack_slots_free_i`` and ``tx_valid_i`` within the cycle, as it must for a queue head to
+leave once per cycle. With ``pick_valid_o`` and ``pick_ready_o`` it forms the only combinational path across
+unit boundaries, from the packer's free-slot register through the room and fit checks and the round robin into
+the pop of the ``ag_proto`` queues.
+
+A class runs at full rate only while its credits cover the credit round trip, from the pick to the cycle the
+returned credit can be used again. At x4 that round trip is long, because a flit takes 16 cycles to send,
+is chosen 10 cycles before its launch and is collected and checked whole before any message or header credit
+in it is used, in both directions. In the ``rate_x4`` run (seed 43, one-way delay 41 cycles) we measured the
+outstanding credits of the three coherence classes every cycle. They averaged 100 of the 104 that the default
+registers give these classes (three reservations of 4 and the pool of 92), and by Little's law the round trip
+was 180 cycles: 84 from the pick to the far buffer, under 1 in the buffer, 27 owed at the far die and 69 on
+the way back. This allows 104 / 180 = 0.58 messages per cycle, and the run reached 0.55. Even with no owed wait
+the 153 cycles left would need about 143 entries for the three classes, plus the reservations of the six idle
+classes, so the x4 one-slot rate of the rate table is out of reach of a 128-entry buffer at this delay. The
+queues never ran dry and the buffer and output FIFOs never held a class back in that run.
+
+Assertions: in ``ag_rxbuf`` no write while full, known class and length of written messages, occupancy equal
+to the sum of the class counts, free ring span equal to the free count, a one-hot read pick of a non-empty
+ready class, read and write never on one entry, read data two cycles after the pick, one-hot ``freed_o``. In
+``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula, reservation, cap
+and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after a shared request
+take, no take during a load. In ``ag_credit_rx`` the header count within the owed count and of a class 0 to 8,
+no owed counter saturation. In ``ag_wrr`` a one-hot grant only to a requester and a grant whenever there is a
+request. In ``ag_arb`` no receive overflow, a pick only while the link is up and the message fits, the stage
+held until taken, one-hot ``tx_ready_o`` only with ``tx_valid_i``, queue heads of the right class and length,
+and a link message only with room.
+
+Later work: the deterministic stream share fits in as a further tier between the link message and the round
+robin, with its own candidate mask (stream class, credit, room in the share) and a share counter per flit. The
+stage, credit and owed logic need no change for it.
+
+Timing: a pre-layout estimate of ``ag_arb`` alone (Yosys mapping to ASAP7 RVT slow-corner cells, about 25,000
+cells with the RAM macros as black boxes, OpenROAD buffering on a wire-load guess, OpenSTA at 3.125 ns with
+600 ps port budgets) met timing with at least 860 ps of slack. The worst path is the combinational grant path
+above.
+
+ag_proto
+--------
+
+Each port direction has its own class, transmit queue and output FIFO, so a stalled consumer holds up only its
+own class. The queues are ``ag_msg_fifo`` instances, small flop FIFOs with flush and a count of the next cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 20 20 20
+
+   * - Class
+     - Port
+     - Transmit queue
+     - Output FIFO
+     - Message
+   * - 5
+     - AXI4-Stream
+     - 4 beats
+     - 4 beats
+     - five slots
+   * - 6
+     - coherence request
+     - 2 messages
+     - 4 messages
+     - one slot, or five with data
+   * - 7
+     - coherence snoop
+     - 2 messages
+     - 4 messages
+     - one slot, or five with data
+   * - 8
+     - coherence response
+     - 2 messages
+     - 4 messages
+     - one slot, or five with data
+
+The input ready signals are flops, set from the previous cycle's link state, enable, cold start and the queue
+count after that cycle's transfers. A beat or message accepted in cycle t is offered to ``ag_arb`` in t + 1. A
+class takes messages from the receive buffer only while its output FIFO has room for three more, which covers
+the messages already picked during the ``RxBufRdLat`` cycles of the buffer read.
+
+At a cold start the stream input drops its queue and any beat accepted in that cycle, and a register remembers
+an open input packet so that its tail is accepted and dropped through TLAST. On the output a settle counter
+waits ``RxBufRdLat`` cycles for reads picked before the cold start. If the last beat written was not a TLAST,
+an abort beat with the held TID and TDEST follows once the FIFO has drained, and the class takes nothing from
+the buffer until the abort beat has been taken. The coherence classes drop their queues and count them, and
+keep their output FIFOs.
+
+Assertions: valid and data held on every output until taken, queue offers held and stable while not taken, no
+take from a queue in the cold start cycle, output room kept, abort beats only for an open packet, no
+acceptance while closed, received messages of the right class and length.
+
+Later work: the AXI4 bridge. Classes 0 to 4 are never offered and never read, and every AXI output is held at
+zero. The stream message's deterministic flag and due time are sent as zero.
+
+ag_regs
+-------
+
+The APB slave samples read data and the error flag in the setup phase and drives them from flops in the access
+phase, so ``prdata_o`` has no path from ``paddr_i``. ``pready_o`` is a flop that is low in reset and rises at
+the first clock edge after the internal reset is released. A transfer whose setup phase fell inside reset
+therefore samples again in its wait state. Writes act in the access phase. The ``CTRL.retrain`` write becomes
+a one-cycle ``retrain_req`` one cycle later.
+
+The credit configuration has a pending copy written by software and an advertised copy that follows it only
+in the cycles allowed by the specification, so live credit state never changes. Seven 32-bit counters and 18
+16-bit marker counters saturate and clear on any write, and an event in the clear cycle is kept. The sticky
+error and interrupt bits take set-over-clear priority, and ``irq_o`` is registered from them.
+
+``ag_sideband`` owns the pins. Its transmit register loads only when empty, training first and the mailbox
+second, so the pins' ready never reaches ``ag_train``. The CRC-8 is computed on the load path by an unrolled
+function. The register empties one cycle after a transfer, so at most one message leaves every two cycles,
+which is far above the training need. On receive, one register takes the pins and a second holds the checked
+message with its dispatch (training, mailbox or drop).
+
+Assertions: APB access after setup with a stable address, a one-cycle retrain request, the advertised credit
+copy frozen while up, reserved CTRL bits zero, known ``irq_o`` and ``pready_o``, a stable transmit message
+while not taken, a right CRC on every sent message, training ahead of the mailbox, one dispatch per received
+message, and no mailbox send while busy.
+
+Later work: the range check of ``DET_N``, the refusal of a ``STREAM_SHARE`` of three, ``TRAINED_MIN`` and the
+replay and late counters. Their registers exist and read as the specification says.
+
+Wrappers and ag_top
+-------------------
+
+``ag_ram_1r1w`` maps 128 x 640 to ten ``fakeregfile_128x64`` macros. The macro output is defined only in the
+cycle after a read, so a hold register keeps the last read data until the next read. Sizes up to 4,096 bits
+become flop arrays, and any other size stops elaboration with an error. A read of an address written in the
+same cycle is undefined, and callers never do it (asserted).
+
+``ag_ram_1p`` maps 128 x 512 to eight ``fakeram7_128x64`` macros. It is not instantiated yet. It is sized for
+the replay buffer, 32 flits of 256 bytes.
+
+The wrappers have no reset, so their assertions (known controls and addresses) run from time zero.
+
+``ag_rst_sync`` is two flops with asynchronous assert and release after two clock edges. Its output resets every
+unit and gates the assertions of every unit.
+
+``ag_top`` holds the 64-bit time counter as two 32-bit halves. The carry into the upper half is registered one
+count early, so each half is a 32-bit increment and the value is exact in every cycle (asserted). ``ag_top``
+ties the nak request of ``ag_lane`` to zero and leaves the nak outputs and ``peer_expected_seq_o`` unread until
+replay is built.
+
+Later work
+----------
+
+Three parts of the requirements are not built:
+
+- Replay (``ag_replay``): a 32-flit buffer in ``ag_ram_1p`` between the packer and the send path, the sequence
+  check and nak on receive, nak words and header naks, ack coalescing, ``REPLAY_TIMEOUT``, the link-up expected
+  sequence as a cumulative ack, and the nak, replay and timeout counters.
+- Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
+  stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
+  ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
+- The AXI4 bridge in ``ag_proto`` with 32 reads and 32 writes outstanding.
