@@ -1,0 +1,48 @@
+# Aragonite-D2D build, lint, elaboration and tests
+SHELL := /bin/bash
+BUILD ?= build
+RTL_F := rtl/ag_top.f
+JOBS ?= $(shell nproc)
+
+.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl -y dv/models rtl/lint.vlt -f $(RTL_F) --top-module ag_top
+
+lint-slang:
+	slang -Irtl -f $(RTL_F) dv/models/fakeregfile_128x64.sv dv/models/fakeram7_128x64.sv --top ag_top
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+
+# TESTS
+include dv/unit/unit.mk
+include dv/tb/tb.mk
+-include dv/model/model.mk
+
+test: test-unit test-top
+
+# PLANTED FAULTS (deliberate test bugs, dv/mutants/table.tsv), each run on a copy of the tree
+# CI runs the units whose own testbench kills a fault in minutes. The units tested at the top level need a
+# testbench build per fault, so their rows run here, outside CI.
+MUTANT_CI_UNITS := ag_lane ag_rxbuf
+
+mutants-ci:
+	BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
+
+mutants:
+	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)
+
+# CI: the README's test command
+ci: lint elab test mutants-ci
