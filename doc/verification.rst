@@ -1,0 +1,509 @@
+Verification
+============
+
+The block is verified by two unit testbenches, a top-level testbench with two dies, a transaction-level
+reference model, planted faults and two Murphi models of the replay protocol. The testbenches and the reference
+model were written from the interface specification and the unit contracts, without reading the RTL bodies.
+Expected values come from the reference model or from zlib, never from the design. Every test runs from a
+random initial state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed
+seed, with the RTL assertions on, and prints one ``PASS`` or ``FAIL`` line with its figures.
+
+Top-level testbench
+-------------------
+
+The top-level testbench puts two ``ag_top`` instances (die A and die B) back to back through a behavioural PHY
+model and drives every port that exists in this release from the outside. It was written from the interface
+specification, the lane, training and flit contracts and the package ``ag_pkg`` only. No RTL body was read.
+Expected values come from a transaction-level reference model and from zlib, never from the design.
+
+Structure
+~~~~~~~~~
+
+Everything is plain SystemVerilog (modules, classes and queues) built by Verilator 5.052 with ``--binary
+--timing --assert`` and random initial state (``--x-assign unique --x-initial unique`` at build time,
+``+verilator+rand+reset+2`` and a fixed ``+verilator+seed`` at run time).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Content
+   * - ``dv/tb/ag_tb_top.sv``
+     - clock, resets, the two dies in a generate loop with their agents, port checks, test dispatch
+   * - ``dv/tb/ag_tb_tests.svh``
+     - register fields, APB helpers, status poller, PHY draws, the tests and the watchdog
+   * - ``dv/tb/ag_tb_pkg.sv``
+     - DPI import, scrambler and sideband CRC-8 helpers, transfer class, reference model
+   * - ``dv/tb/ag_tb_phy.sv``
+     - PHY model for both directions, lanes and sideband
+   * - ``dv/tb/ag_tb_mon.sv``
+     - wire monitor, one per direction, on the sending die's ``lane_tx_o``
+   * - ``dv/tb/ag_tb_stream_src.sv``, ``ag_tb_stream_sink.sv``
+     - AXI4-Stream source and sink
+   * - ``dv/tb/ag_tb_coh_src.sv``, ``ag_tb_coh_sink.sv``
+     - coherence source and sink, one pair per class and die
+   * - ``dv/tb/ag_tb_apb.sv``
+     - APB4 driver tasks
+   * - ``dv/tb/ag_dpi.c``
+     - ``ag_tb_crc32``, zlib ``crc32()`` over a byte range of a flit
+   * - ``dv/tb/tb.vlt``
+     - lint waivers for the testbench, each with its reason
+   * - ``dv/tb/tb.mk``
+     - ``tb-build``, ``test-top`` and ``tb-lint``, and the one list of tests and seeds
+
+PHY model. Each direction delays every lane's serial stream by its own skew of 0 to 96 UI (bit 0 of a word is
+sent first, so a skew cuts words at any bit offset), then by a wire delay of 2 to 40 cycles plus one register
+stage. Dead lanes drive zero. Lane reversal gives receive lane ``p`` the word of transmit lane ``17 - p``. Bit
+errors are drawn per bit at a rate in parts per million per lane. Per test one set of skews, one wire delay
+and one set of dead lanes is drawn and applied to both directions. The sideband is a FIFO per direction with
+a delay of 8 to 40 cycles and one message per cycle out. It drops messages at random at a rate, or the next
+``n`` messages (or all) of one opcode, and it checks the CRC-8 of every message it carries with its own
+implementation.
+
+Agents. Stream sources send packets of 1 to 8 beats with random TID, TDEST, TKEEP (never all zero) and data,
+keep their beat stable until it is taken, and finish the open packet before they stop. Coherence sources send
+one-slot or five-slot messages at a chosen mix. Sinks draw TREADY at random each cycle and check that an
+offered beat or message stays unchanged until it is taken (TDATA only on kept bytes), and that a coherence
+message without data carries zero data. The agents of a die restart with that die's reset.
+
+Wire monitor. The monitor decodes the sending die's lanes as the specification describes them: pattern
+blocks per physical lane (pattern word, then 31 words of scrambler output), align markers every 16 cycles
+with descrambled zeros between, and in flit mode the marker, nak and data words. It learns the lane map from
+the markers (logical lane in each marker, rank among the marked lanes) and checks that unused lanes send zero,
+that the marker count starts at 0 on entry to align and steps by one, and that a flit-mode marker only falls
+at a flit boundary. Data words are
+descrambled per logical lane and destriped into flits. Every flit's CRC0 and CRC1 are compared with zlib
+through DPI-C. A die that leaves flit mode may cut its last flit short, so a flit with a bad CRC is an error
+only when the lanes go on carrying flits after it. Otherwise it is counted as cut, and its sequence number
+still counts when CRC0 is good. The header, slot map and message heads are then checked against the format rules, payload
+sequence numbers must run without a gap within one flit-mode session, idle and control flits must carry the
+next payload sequence, and a flit may not carry more messages than its width allows. The monitor counts flit
+kinds, messages per flit and per class, and the longest run of back-to-back flits at the message cap.
+
+Port checks. Every cycle, on both dies:
+
+* every AXI4 output is zero, with the subordinate inputs held valid and the manager inputs held ready;
+* while ``rst_ni`` is low and in the release cycle and the two after it, every valid and ready output is low,
+  the lanes drive zero, the sideband is idle and ``irq_o`` is low;
+* stream and coherence inputs are not ready while the die's own lanes have carried no flit for more than
+  eight cycles, except for the tail of a packet cut by a cold link-up;
+* ``time_o`` steps by one per cycle outside reset.
+
+Debug plusargs: ``+verbose`` prints every change of link state seen by the poller, ``+apb_trace`` and
+``+axis_trace`` print APB transfers and offered stream beats, and ``+keep_going`` lets a test run on after
+its first error (with ``+verilator+error+limit+N`` also after design assertions).
+
+The power-on checks start one clock edge into the first reset, because a synchronized reset net that starts
+low from random state never falls in simulation and its flops reset only at that edge.
+
+APB. The driver changes its pins only at falling edges, so a status poller and a test body can share the bus
+without racing on nonblocking updates. A transfer takes three cycles. The status poller reads ``STATUS`` of
+both dies in the background and tells the reference model when a die has been seen not up after a reset.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps one queue per direction and channel (stream, coherence request, snoop and response). A
+source pushes every transfer it hands over, and a sink pops what it receives. The rules are:
+
+* A transfer is delivered exactly once, in acceptance order within its direction and channel, with every
+  field intact (stream TDATA on kept bytes, TKEEP, TLAST, TID, TDEST; coherence payload, has_data and data
+  when present). Order between channels is free.
+* A die reset opens a cold link-up. Every transfer still queued in the model becomes droppable, and so is
+  every transfer a die accepts until the status poller has seen that die not up after the reset. A die
+  accepts nothing while its link is down, so transfers accepted after that point must be delivered. The reset
+  die accepts nothing before its own cold link-up.
+* Droppable transfers may be lost, but what is delivered must still be an in-order subsequence without
+  duplicates. A delivered transfer may skip only droppable transfers ahead of it.
+* A stream packet whose first beat is droppable, or that is open at the reset, is droppable as a whole. Its
+  remaining input beats are accepted and dropped.
+* On the output, a packet is never joined to another. A packet that was open at the cold link-up must end
+  with one beat of TLAST 1, TKEEP and TDATA zero and the same TID and TDEST, and no beat of another packet may
+  come before it. A packet delivered from a beat other than its first is an error, and so is an abort beat
+  outside a cold link-up.
+* A warm retrain requested by register makes every transfer then outstanding, and every transfer accepted
+  until the die is seen not up, droppable as well, because payload flits in flight are lost until replay
+  exists. A stream packet may then lose beats from its middle or end, so the packet checks restart at the
+  next delivered beat. No abort beat is allowed there.
+* At the end every transfer that is not droppable must have been delivered and no output packet may be open.
+  The number of abort beats each die's ``m_axis`` gave must equal its ``CNT_ABORTED``.
+
+When a delivery does not match, the model reports whether the transfer was found later in the queue (with the
+number lost before it), was a duplicate of one of the last 256 delivered, or matches nothing, and it
+resynchronizes on a later match so that one fault does not cascade.
+
+Tests
+~~~~~
+
+Each test runs with a fixed seed, prints one ``PASS`` or ``FAIL`` line with its figures, and fails on any
+model, monitor or port error, on a design assertion (the run then has no ``PASS`` line or a non-zero exit), or
+on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` builds once into
+``build/tb`` and runs the list in ``dv/tb/tb.mk`` in parallel, then prints the lines in list order and
+``N passed, N failed``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 24
+
+   * - Test
+     - Seeds
+     - Checks
+     - Figures
+   * - ``link_x16``, ``link_x8``, ``link_x4``
+     - 1, 2, 3
+     - link-up, width, lane sets, reversal flag, round trip fields, stream end to end both ways with random
+       backpressure; x8 through ``CTRL.max_width``, x4 through 12 dead lanes
+     - link-up cycles, width, PHY draw, beats, flits by kind, CRC checks
+   * - ``lanes``
+     - 11 to 16
+     - random skew, reversal and 0 to 14 dead lanes (repair at x16, degrade to x8 or x4), stream and
+       coherence both ways
+     - as above
+   * - ``pattern_error``
+     - 21
+     - one lane with a bit error rate of 5% in both directions must be left out by the pattern test, then traffic
+     - noisy lane, injected bit errors
+   * - ``msgmax_x16``, ``_x8``, ``_x4``
+     - 31 to 33
+     - saturating one-slot coherence messages: the monitor must see flits with exactly 4, 8 or 15 messages,
+       never more, at least two of them back to back
+     - messages per flit histogram, longest run
+   * - ``rate_x16``, ``_x8``, ``_x4``
+     - 41 to 43
+     - one-slot message rate A to B over 8,000 cycles at least 95% of the rate table (1.0, 1.0 and 0.9375
+       messages per cycle)
+     - rate, histogram
+   * - ``goodput_x16``
+     - 51
+     - stream goodput with full TKEEP at least 95% of 0.75 beats per cycle (122.88 Gb/s)
+     - beats per cycle, Gb/s
+   * - ``reset_a``, ``reset_b``
+     - 61, 62
+     - reset of one die under stream and coherence traffic, APB read started with the reset release (two wait
+       states, reset values), peer seen down, both up again, cold start (payload sequence 0 both ways), traffic
+       resumes (500 transfers per direction), loss rules and ``CNT_ABORTED``
+     - lost transfers, abort beats, ``CNT_DROPPED``, ``CNT_COH_LOST``
+   * - ``retrain``
+     - 71
+     - ``CTRL.retrain`` under traffic: losses only among transfers outstanding at the retrain, nothing
+       duplicated or reordered, everything accepted after it delivered, ``CNT_RETRAIN`` counts, a new
+       flit-mode session whose first payload sequence follows the last one sent before it
+     - relink cycles, lost transfers, first sequence after
+   * - ``sideband_loss``
+     - 81
+     - 30% random sideband loss both ways during the first training, then traffic
+     - messages sent and dropped, training failures
+   * - ``linkup_loss``
+     - 91
+     - after a reset of die B, every link-up message from A is dropped until a training fails; both dies must
+       then come up cold (payload sequence 0 both ways) and traffic must work
+     - link-up messages dropped, training failures
+   * - ``coh_stall``
+     - 101
+     - the coherence response sink of die B holds ready low for 5,000 cycles: no response is delivered, and
+       request and snoop keep at least half the pace they had in 4,000 cycles before the stall (our
+       threshold, the specification gives none)
+     - messages per class before and during the stall
+
+Every test starts from a reset of both dies, in which the first APB read of each die is started with the
+release of ``rst_ni`` and must complete after exactly two wait states with ``CTRL`` at 0x709. At its end every
+test reads ``ERR_STATUS`` (no receive buffer overflow) and ``CNT_SB_DROP`` (zero) on both dies. Tests without
+a reset, a retrain or sideband loss also require ``CNT_CRC``, ``CNT_RETRAIN``, ``CNT_TRAIN_FAIL`` and every
+``CNT_MARKERp`` to read zero. The ``link`` tests enable the link-up interrupt on die A and check that ``irq_o``
+rises with it and falls when it is disabled. Everywhere else ``irq_o`` must stay low, as no interrupt is
+enabled.
+
+Limits
+~~~~~~
+
+* Bit errors on used lanes, replay, deterministic latency, time sync and the AXI4 bridge are not tested yet.
+  ``time_o`` is checked to count cycles, which will need the sync step once time sync exists.
+* The monitor decodes the sending side only, so it sees no skew. Receive-side effects are seen through the
+  model and the status registers.
+* At a warm retrain the model cannot tell queued transfers, which must not be lost, from those in flight, so
+  it lets any transfer outstanding at the retrain be lost.
+* A transfer accepted between a die's cold link-up and the next status poll that sees it not up is treated
+  as droppable, so the model is lenient by at most one poll period (about ten cycles) after a reset.
+* ``CNT_DROPPED`` and ``CNT_COH_LOST`` are printed, not checked, because flits lost on the wire at a reset are
+  not counted by either die and the model cannot separate them.
+
+
+Unit testbenches
+----------------
+
+Each of the two units has its own self-checking testbench, one SystemVerilog module with its stimulus, a
+reference model written from the unit contract and its checks. The design is only ever observed at its ports.
+Both benches run under Verilator 5.052 with assertions on and a random initial state, and every test prints
+one ``PASS`` or ``FAIL`` line with its figures.
+
+Receive buffer bench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/rxbuf/ag_rxbuf_tb.sv`` drives one ``ag_rxbuf`` as the message extractor and the protocol layer would.
+The writer holds one credit per entry (128 after reset and after a flush) and gets one back for every
+``freed_o`` bit, so it writes into an entry in the second cycle after it was freed at the earliest. The
+consumer raises ``rd_class_ready_i`` per class at random, at a rate set per phase. Messages carry a random
+body, a random length and a serial number, so a wrong, lost or doubled entry shows in the data.
+
+The reference model is a queue per class. A pick is seen only when its message comes out, so the model runs
+``RxBufRdLat`` cycles behind the ports and keeps the inputs and counts of those cycles in a short history.
+The checks are:
+
+* every ``rd_valid_o`` carries the oldest message of its class, and that class was ready ``RxBufRdLat``
+  cycles before;
+* ``rd_valid_o`` is never high without such a pick;
+* ``freed_o`` has at most one bit set, and there is exactly one pulse per pick, of the same class, in order,
+  between the pick and its delivery;
+* ``used_o`` and every ``class_used_o`` equal the entries written before the cycle minus those picked before
+  it, and ``full_o`` is high exactly at 128;
+* a pick happens in every cycle in which a ready class holds a message written at least three cycles
+  before, and no such class waits more than eight cycles (round robin over nine classes);
+* a flush empties every queue, while picks made before it are still delivered;
+* in reset ``rd_valid_o``, ``freed_o``, ``full_o`` and the counts are zero, and after reset the buffer starts
+  empty with all 128 credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Stimulus
+     - Figures printed
+   * - ``rxbuf_random``
+     - 1, 7
+     - eight phases of random write rate, class mix and readiness, then a drain
+     - writes, reads, peak use, write-to-pick and pick-to-``freed_o`` latency
+   * - ``rxbuf_fill``
+     - 2
+     - random traffic, then twice a fill to 128 with no class ready and a drain with all ready
+     - cycles to fill and to drain (the drain must take at most 144 cycles)
+   * - ``rxbuf_stall``
+     - 3
+     - class 8 stalled with about 100 entries while the other classes run 20,000 cycles
+     - entries held by the stalled class, reads of the others (at least 5,000)
+   * - ``rxbuf_same_cycle``
+     - 4
+     - near-full traffic with every credit reused at once, then one class holding zero to two entries
+     - same-cycle read and write, on the last entry of a class (at least 100), writes with the last credit
+   * - ``rxbuf_flush``
+     - 5
+     - 40 flushes under random traffic, then a fill to 128
+     - flushes, flushes at more than 96 entries, refill cycles
+   * - ``rxbuf_free_list``
+     - 6
+     - three rounds of 20 random phases (some with a stalled class), each followed by a fill to 128 and a drain
+     - writes, reads, fill and drain cycles per round
+   * - ``rxbuf_reset``
+     - 8
+     - 30 resets of 4 cycles under random traffic, each with a write in the first cycle after release, then a
+       fill to 128
+     - resets, writes in a first cycle (at least 30), refill and drain cycles
+
+Lane bench
+~~~~~~~~~~
+
+``dv/unit/lane/ag_lane_tb.sv`` connects two instances. The transmit side of instance A feeds the receive side
+of instance B through a bit-level link model, and B's transmit side feeds A's receiver directly so that both
+instances see a normal link (that direction is not checked). A framer stand-in presents a random beat in every
+cycle of flit mode, with the start-of-flit flag on every fourth accepted beat. A nak requester pulses
+``tx_nak_req_i`` for one cycle with a random sequence and waits for ``tx_nak_sent_o`` before the next. Hold
+windows of 1 to 12 cycles are raised at random on ``tx_nak_hold_i``.
+
+The link model delays each physical lane by its own skew of 0 to 96 UI (bit 0 of a word goes first), maps
+lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can flip single bits in
+pattern words, markers and nak words as the test asks.
+
+The wire decoder reads A's ``lane_tx_o`` with its own model of striping, the per-lane scrambler and the control
+words from the contract, so the transmit side is checked without the receiver's help. It checks:
+
+* zero on every lane in reset and in off mode, and on unused lanes in align and flit mode, with every valid,
+  ready and pulse output of the pair low in reset;
+* pattern mode: on each of the 18 lanes, blocks of the pattern word and 31 scrambler words from the lane seed;
+* align mode: a marker every 16 cycles with the flit-mode bit clear and scrambled zeros between;
+* markers: logical lane number on each lane, equal check bytes, a count that goes up by one per marker;
+* flit mode: after the first flit-mode marker every cycle is a marker, a nak word or a data word, the word after
+  a marker starts a flit, and descrambled and destriped data equal the accepted beats in order;
+* a start-of-flit beat leaves its first word exactly ``LaneTxLat`` cycles after acceptance, with
+  ``tx_flit_launch_o`` in that cycle and in no other;
+* ``tx_beat_ready_o`` comes no faster than once per beat time and only with a beat presented;
+* markers are at least ``am_interval_i`` cycles apart, and no flit starts without a marker more than
+  ``am_interval_i`` cycles after the last one;
+* ``tx_marker_notice_o`` is high for at least one flit time (``width_cycles``) before each flit-mode marker,
+  and whenever it is high a marker is on the wire or goes before the next flit start accepted;
+* a nak word is equal on all active lanes with the inverted check byte and the requested sequence, never follows
+  a flit marker directly, never goes out after ``tx_nak_hold_i`` was high for ``LaneTxLat + 2`` cycles, comes
+  with ``tx_nak_sent_o``, and leaves within ``LaneTxLat + 2`` cycles of an unobstructed request.
+
+The receive check compares every beat of B with the accepted beats, in order and with the right start flag. It
+checks that ``rx_flit_arrive_o`` follows ``tx_flit_launch_o`` by a constant delay and that the first beat of
+each flit follows its arrival by a constant offset, that ``rx_nak_valid_o`` reports each nak word once with
+its sequence (also when the lowest lane's copy is corrupted) at a constant delay, that ``rx_marker_err_o``
+pulses once for each corrupted marker on exactly that physical lane, and that ``rx_locked_o`` and
+``rx_flit_mode_o`` stay high once set.
+
+Each link test trains the pair as ``ag_train`` would: off, align until ``rx_locked_o`` (at most 3,000 cycles),
+100 more cycles, then flit mode with B one cycle ahead of A. The maps are the first K good lanes in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Set-up
+   * - ``lane_pattern``
+     - 11
+     - all 18 lanes reversed, random skew, one dead lane, one lane with 4 wrong words and one with 3 (limit 3),
+       then a second clear
+   * - ``lane_x16``
+     - 12
+     - two dead lanes repaired, random skew, marker interval 100 to 299, 2 % naks, 16,000 cycles
+   * - ``lane_x8``
+     - 13
+     - reversed, three dead lanes, random skew, 16,000 cycles
+   * - ``lane_x4``
+     - 14
+     - reversed, six dead lanes, random skew, 16,000 cycles
+   * - ``lane_skew``
+     - 15
+     - three trainings: skews alternating 0 and 96 UI, one lane at 96 UI, all lanes near 96 UI (x16, x16
+       reversed, x8)
+   * - ``lane_marker_err``
+     - 16
+     - x16 reversed, 40 % of markers corrupted on one lane, 10 % of control words with a code bit flipped on a
+       minority lane, marker interval 64
+   * - ``lane_nak``
+     - 17
+     - x8 reversed, 25 % naks, 15 % hold windows, 40 % of nak words with a wrong sequence on the lowest lane
+   * - ``lane_relock``
+     - 18
+     - three trainings without reset: x16, x8 reversed with five dead lanes, x4 with twelve dead lanes
+   * - ``lane_reset``
+     - 19
+     - x16 reversed, then a reset of both instances under flit traffic, align mode from the first cycle after
+       release and a second x16 training
+   * - ``lane_marker_loss``
+     - 20
+     - x16 reversed, the sender's marker interval raised from 64 to 1000 for 3,000 cycles while the receiver
+       keeps 64; every active lane must report marker errors, unused lanes none, and none once markers return
+
+Link tests print the lock time, beats and flits received, markers, naks (requested, sent, received), nak
+latency, launch-to-arrival delay, beat latency, the shortest notice lead and the marker gaps.
+
+Running
+~~~~~~~
+
+``make test-unit`` (from the top Makefile, which includes ``dv/unit/unit.mk``) builds both benches under
+``build/unit`` and runs every test with its fixed seed. ``test-unit-rxbuf`` and ``test-unit-lane`` run one
+bench. A run that ends without its own ``PASS`` line, for example because a design assertion stopped it,
+counts as failed. The target prints ``N passed, N failed`` last and fails if any test failed. Logs are kept as
+``build/unit/<bench>/<test>-<seed>.log``. A test also takes ``+test=``, ``+seed=`` and, in the receive buffer
+bench, ``+trace=N`` for a port trace of the first N cycles.
+
+Mutant scripts
+~~~~~~~~~~~~~~
+
+``dv/mutants/draw.sh SEED UNIT[:TARGET]...`` draws 30 faults (``-n`` for another count) from
+``rtl/UNIT.sv`` and ``rtl/UNIT_*.sv``. Comments, declarations, reset branches and assertion macros are left
+out. Each candidate line must admit one operator from a fixed list: ``==`` and ``!=`` swapped, ``&&`` and
+``||`` swapped, ``<`` to ``<=``, ``>=`` to ``>``, ``+ 1`` to ``+ 2``, ``- 1`` to ``- 2``, ``~`` or ``!``
+removed, ``1'b1`` and ``1'b0`` swapped, ``&`` and ``|`` swapped. Lines holding ``if``, ``case``, a state, a
+valid, ready or enable name, or a conditional operator count as control logic, and half the rows are drawn
+from them. The order comes from ``shuf --random-source`` over a byte stream derived from the seed with
+``openssl enc``, so a draw repeats exactly, and lines already in the table are never drawn again. Rows are
+appended to ``dv/mutants/table.tsv`` (id, unit, file, line, old text, new text, test target).
+
+``dv/mutants/run.sh [UNIT...]`` first runs each named test target on an unchanged copy and stops if one
+fails, because a failing test kills nothing. It then copies the repository (without ``build`` and ``.git``)
+for each row, replaces the line after an exact match of the old text, and runs the target under a wall-clock
+limit (``MUTANT_TIMEOUT``, 1,200 s). The result is ``killed`` when the target fails with a ``FAIL`` line (the
+testbench watchdog included), ``survived`` when it passes, ``build-error`` when it fails without one,
+``timeout`` or ``line-gone``. The last line counts each result, and the script fails if a mutant survived.
+``MUTANT_JOBS`` (2) mutants run at once.
+
+Readings of the contracts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Where the contracts leave a cycle open, the benches take the reading below.
+
+* ``freed_o`` may pulse in the pick cycle or up to ``RxBufRdLat`` cycles later. The design pulses it one
+  cycle after the pick.
+* A message written in cycle ``w`` must be pickable from ``w + 3``. The design picks from ``w + 1``.
+* ``tx_nak_req_i`` is a one-cycle request that the lane keeps while hold or a marker is in the way.
+* The marker notice lead is counted in ``lane_tx_o`` cycles, so ``width_cycles`` is needed. The design gives
+  one more. If the marker cycle is meant as the accepting cycle whose ready is withheld, the lead would have to
+  be ``width_cycles + 2``.
+* Nak words do not count towards the marker interval: a flit-mode marker comes at the first flit start at
+  which at least ``am_interval_i`` cycles without nak words have passed, and no flit starts later than that
+  without one.
+* The first beat of a flit follows ``rx_flit_arrive_o`` by a fixed number of cycles plus one for each nak word
+  inside that beat.
+* A flipped flit-mode bit is not a wrong marker (the contract lists code, lane and count), so the link model
+  does not flip it.
+
+Not covered
+~~~~~~~~~~~
+
+* The number of marker errors that a long marker gap gives (the contract does not fix it, so the bench only
+  asks for at least one per active lane).
+* Mode changes other than through off, and a reset of one instance alone.
+* The return direction (B to A) is used but not checked.
+* ``slang -Weverything`` reports sign-compare warnings on loop indices in both benches. Verilator ``-Wall``
+  and slang's default warnings are clean, apart from warnings that belong to the design and package.
+
+
+Planted faults
+--------------
+
+``dv/mutants/table.tsv`` holds one-line faults planted on purpose to test the testbenches. They are deliberate
+test bugs and never part of the design. ``dv/mutants/draw.sh`` drew the lines with ``shuf`` from a fixed seed
+across the built units, half of them in control logic, and picked each fault from a fixed operator list. The
+table was committed before any run. A row leaves it only if it does not build or its line is gone, and later
+draws only add rows. ``dv/mutants/run.sh`` applies each row to a copy of the tree and runs the make target named
+in its row. A fault is killed when the test prints a ``FAIL`` line, which includes the testbench's cycle
+watchdog. A build error or a wall-clock time-out is no kill. Twenty-two rows were drawn for the units built so
+far, and eight are left for the replay and time units.
+
+``make mutants-ci`` runs the rows of ``ag_lane`` and ``ag_rxbuf``, whose own testbenches take about a minute.
+The rows of the units tested at the top level name ``test-top``, which needs a full testbench build per
+fault, so they run in ``make mutants`` outside CI. The README gives the results of the runs that were made.
+
+Test plan for later features
+----------------------------
+
+These tests cover cases of the design review whose features are not built yet. Each is written when its
+feature lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Test
+     - Review cases
+   * - replay
+     - one corrupted flit in 2,000 with lost acks under stream and AXI traffic, nothing lost, duplicated or
+       reordered, goodput at least 90% of the error-free figure
+     - use case three
+   * - replay
+     - nak decision to first replayed beat at most the round trip register plus 8 cycles, x16, x8 and x4,
+       short and long wires
+     - R9
+   * - replay
+     - sequence wrap during replay, a lane dying mid-replay forcing x8, credit returns on a bad flit, retrain
+       mid-replay, retrain from x4 to x16 while 15-message flits replay, corrupted idle and control flits,
+       window full, and each counterexample of the replay models
+     - R11, S2
+   * - replay
+     - register retrain under traffic with nothing lost (the ``retrain`` test then drops its loss allowance)
+     - R1
+   * - deterministic latency and time
+     - use case one (500 retrains, every latency equal to N, N below the minimum refused), use case two
+       (counters within one cycle), marker forced into sync, ping and echo flits, nak word requested while a
+       sync flit is stamped, lost sync acknowledge while the slave streams, share register write of three
+       refused, N raised and lowered and mode toggled, die reset of slave and master
+     - R3 to R7, R12, S3, S4, S6
+   * - AXI bridge
+     - bursts across a warm retrain with a lost flit, peer reset with 32 reads and 32 writes outstanding, a
+       memory taking W before AW across a peer reset, reservations changed under a stalled class, mixed AXI
+       and stream goodput, use case four with AXI traffic
+     - R1, R2, R10, S1

@@ -1,0 +1,458 @@
+module ag_tb_top;
+  import ag_pkg::*;
+  import ag_tb_pkg::*;
+
+  localparam int unsigned DieA = 0;
+  localparam int unsigned DieB = 1;
+  localparam int unsigned NumDies = 2;
+  localparam int unsigned ResetQuiet = 3;    // release cycle and two synchronizer cycles
+
+  // CLOCK AND RESETS
+  logic clk;
+  logic rst_n[NumDies];
+  longint unsigned cycle;
+  longint unsigned reset_release[NumDies];
+  bit check_ports;
+  bit irq_allowed[NumDies];
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5625 clk = !clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // LANES AND SIDEBAND
+  logic [NumLanes-1:0][LaneW-1:0] lane_tx[NumDies];
+  logic [NumLanes-1:0][LaneW-1:0] lane_rx[NumDies];
+  logic sb_tx_valid[NumDies];
+  logic sb_tx_ready[NumDies];
+  logic [SbW-1:0] sb_tx_data[NumDies];
+  logic sb_rx_valid[NumDies];
+  logic [SbW-1:0] sb_rx_data[NumDies];
+
+  ag_tb_phy u_phy (
+    .clk_i          (clk),
+    .a_lane_tx_i    (lane_tx[DieA]),
+    .a_lane_rx_o    (lane_rx[DieA]),
+    .b_lane_tx_i    (lane_tx[DieB]),
+    .b_lane_rx_o    (lane_rx[DieB]),
+    .a_sb_tx_valid_i(sb_tx_valid[DieA]),
+    .a_sb_tx_ready_o(sb_tx_ready[DieA]),
+    .a_sb_tx_data_i (sb_tx_data[DieA]),
+    .a_sb_rx_valid_o(sb_rx_valid[DieA]),
+    .a_sb_rx_data_o (sb_rx_data[DieA]),
+    .b_sb_tx_valid_i(sb_tx_valid[DieB]),
+    .b_sb_tx_ready_o(sb_tx_ready[DieB]),
+    .b_sb_tx_data_i (sb_tx_data[DieB]),
+    .b_sb_rx_valid_o(sb_rx_valid[DieB]),
+    .b_sb_rx_data_o (sb_rx_data[DieB])
+  );
+
+  ag_tb_mon #(
+    .Dir(0)
+  ) u_mon_ab (
+    .clk_i (clk),
+    .rst_ni(rst_n[DieA]),
+    .lane_i(lane_tx[DieA])
+  );
+
+  ag_tb_mon #(
+    .Dir(1)
+  ) u_mon_ba (
+    .clk_i (clk),
+    .rst_ni(rst_n[DieB]),
+    .lane_i(lane_tx[DieB])
+  );
+
+  // DIES
+  for (genvar die = 0; die < NumDies; die++) begin : g_die
+    // APB
+    logic        psel;
+    logic        penable;
+    logic        pwrite;
+    logic [11:0] paddr;
+    logic [31:0] pwdata;
+    logic [3:0]  pstrb;
+    logic [2:0]  pprot;
+    logic        pready;
+    logic [31:0] prdata;
+    logic        pslverr;
+    logic        irq;
+
+    // AXI4 subordinate, driven as a manager that never gives up
+    logic         s_awready;
+    logic         s_wready;
+    logic         s_bvalid;
+    logic [7:0]   s_bid;
+    logic [1:0]   s_bresp;
+    logic         s_arready;
+    logic         s_rvalid;
+    logic [7:0]   s_rid;
+    logic [511:0] s_rdata;
+    logic [1:0]   s_rresp;
+    logic         s_rlast;
+
+    // AXI4 manager, ready for anything
+    logic         m_awvalid;
+    logic [7:0]   m_awid;
+    logic [63:0]  m_awaddr;
+    logic [7:0]   m_awlen;
+    logic [2:0]   m_awsize;
+    logic [1:0]   m_awburst;
+    logic         m_awlock;
+    logic [3:0]   m_awcache;
+    logic [2:0]   m_awprot;
+    logic [3:0]   m_awqos;
+    logic [3:0]   m_awregion;
+    logic         m_wvalid;
+    logic [511:0] m_wdata;
+    logic [63:0]  m_wstrb;
+    logic         m_wlast;
+    logic         m_bready;
+    logic         m_arvalid;
+    logic [7:0]   m_arid;
+    logic [63:0]  m_araddr;
+    logic [7:0]   m_arlen;
+    logic [2:0]   m_arsize;
+    logic [1:0]   m_arburst;
+    logic         m_arlock;
+    logic [3:0]   m_arcache;
+    logic [2:0]   m_arprot;
+    logic [3:0]   m_arqos;
+    logic [3:0]   m_arregion;
+    logic         m_rready;
+
+    // STREAM
+    logic         s_tvalid;
+    logic         s_tready;
+    logic [511:0] s_tdata;
+    logic [63:0]  s_tkeep;
+    logic         s_tlast;
+    logic [7:0]   s_tid;
+    logic [7:0]   s_tdest;
+    logic         m_tvalid;
+    logic         m_tready;
+    logic [511:0] m_tdata;
+    logic [63:0]  m_tkeep;
+    logic         m_tlast;
+    logic [7:0]   m_tid;
+    logic [7:0]   m_tdest;
+
+    // COHERENCE, index 0 request, 1 snoop, 2 response
+    logic                   c_tx_valid[3];
+    logic                   c_tx_ready[3];
+    logic [CohPayloadW-1:0] c_tx_payload[3];
+    logic                   c_tx_has_data[3];
+    logic [511:0]           c_tx_data[3];
+    logic                   c_rx_valid[3];
+    logic                   c_rx_ready[3];
+    logic [CohPayloadW-1:0] c_rx_payload[3];
+    logic                   c_rx_has_data[3];
+    logic [511:0]           c_rx_data[3];
+
+    logic [StampW-1:0] time_now;
+
+    ag_top u_top (
+      .clk_i                (clk),
+      .rst_ni               (rst_n[die]),
+      .psel_i               (psel),
+      .penable_i            (penable),
+      .pwrite_i             (pwrite),
+      .paddr_i              (paddr),
+      .pwdata_i             (pwdata),
+      .pstrb_i              (pstrb),
+      .pprot_i              (pprot),
+      .pready_o             (pready),
+      .prdata_o             (prdata),
+      .pslverr_o            (pslverr),
+      .irq_o                (irq),
+      .lane_tx_o            (lane_tx[die]),
+      .lane_rx_i            (lane_rx[die]),
+      .sb_tx_valid_o        (sb_tx_valid[die]),
+      .sb_tx_ready_i        (sb_tx_ready[die]),
+      .sb_tx_data_o         (sb_tx_data[die]),
+      .sb_rx_valid_i        (sb_rx_valid[die]),
+      .sb_rx_data_i         (sb_rx_data[die]),
+      .s_axi_awvalid_i      (1'b1),
+      .s_axi_awready_o      (s_awready),
+      .s_axi_awid_i         (8'h11),
+      .s_axi_awaddr_i       (64'h0000_1000),
+      .s_axi_awlen_i        (8'd3),
+      .s_axi_awsize_i       (3'd6),
+      .s_axi_awburst_i      (2'd1),
+      .s_axi_awlock_i       (1'b0),
+      .s_axi_awcache_i      (4'd0),
+      .s_axi_awprot_i       (3'd0),
+      .s_axi_awqos_i        (4'd0),
+      .s_axi_awregion_i     (4'd0),
+      .s_axi_wvalid_i       (1'b1),
+      .s_axi_wready_o       (s_wready),
+      .s_axi_wdata_i        ({16{32'hA5A5_0F0F}}),
+      .s_axi_wstrb_i        ('1),
+      .s_axi_wlast_i        (1'b0),
+      .s_axi_bvalid_o       (s_bvalid),
+      .s_axi_bready_i       (1'b1),
+      .s_axi_bid_o          (s_bid),
+      .s_axi_bresp_o        (s_bresp),
+      .s_axi_arvalid_i      (1'b1),
+      .s_axi_arready_o      (s_arready),
+      .s_axi_arid_i         (8'h22),
+      .s_axi_araddr_i       (64'h0000_2000),
+      .s_axi_arlen_i        (8'd0),
+      .s_axi_arsize_i       (3'd6),
+      .s_axi_arburst_i      (2'd1),
+      .s_axi_arlock_i       (1'b0),
+      .s_axi_arcache_i      (4'd0),
+      .s_axi_arprot_i       (3'd0),
+      .s_axi_arqos_i        (4'd0),
+      .s_axi_arregion_i     (4'd0),
+      .s_axi_rvalid_o       (s_rvalid),
+      .s_axi_rready_i       (1'b1),
+      .s_axi_rid_o          (s_rid),
+      .s_axi_rdata_o        (s_rdata),
+      .s_axi_rresp_o        (s_rresp),
+      .s_axi_rlast_o        (s_rlast),
+      .m_axi_awvalid_o      (m_awvalid),
+      .m_axi_awready_i      (1'b1),
+      .m_axi_awid_o         (m_awid),
+      .m_axi_awaddr_o       (m_awaddr),
+      .m_axi_awlen_o        (m_awlen),
+      .m_axi_awsize_o       (m_awsize),
+      .m_axi_awburst_o      (m_awburst),
+      .m_axi_awlock_o       (m_awlock),
+      .m_axi_awcache_o      (m_awcache),
+      .m_axi_awprot_o       (m_awprot),
+      .m_axi_awqos_o        (m_awqos),
+      .m_axi_awregion_o     (m_awregion),
+      .m_axi_wvalid_o       (m_wvalid),
+      .m_axi_wready_i       (1'b1),
+      .m_axi_wdata_o        (m_wdata),
+      .m_axi_wstrb_o        (m_wstrb),
+      .m_axi_wlast_o        (m_wlast),
+      .m_axi_bvalid_i       (1'b0),
+      .m_axi_bready_o       (m_bready),
+      .m_axi_bid_i          (8'd0),
+      .m_axi_bresp_i        (2'd0),
+      .m_axi_arvalid_o      (m_arvalid),
+      .m_axi_arready_i      (1'b1),
+      .m_axi_arid_o         (m_arid),
+      .m_axi_araddr_o       (m_araddr),
+      .m_axi_arlen_o        (m_arlen),
+      .m_axi_arsize_o       (m_arsize),
+      .m_axi_arburst_o      (m_arburst),
+      .m_axi_arlock_o       (m_arlock),
+      .m_axi_arcache_o      (m_arcache),
+      .m_axi_arprot_o       (m_arprot),
+      .m_axi_arqos_o        (m_arqos),
+      .m_axi_arregion_o     (m_arregion),
+      .m_axi_rvalid_i       (1'b0),
+      .m_axi_rready_o       (m_rready),
+      .m_axi_rid_i          (8'd0),
+      .m_axi_rdata_i        ('0),
+      .m_axi_rresp_i        (2'd0),
+      .m_axi_rlast_i        (1'b0),
+      .s_axis_tvalid_i      (s_tvalid),
+      .s_axis_tready_o      (s_tready),
+      .s_axis_tdata_i       (s_tdata),
+      .s_axis_tkeep_i       (s_tkeep),
+      .s_axis_tlast_i       (s_tlast),
+      .s_axis_tid_i         (s_tid),
+      .s_axis_tdest_i       (s_tdest),
+      .m_axis_tvalid_o      (m_tvalid),
+      .m_axis_tready_i      (m_tready),
+      .m_axis_tdata_o       (m_tdata),
+      .m_axis_tkeep_o       (m_tkeep),
+      .m_axis_tlast_o       (m_tlast),
+      .m_axis_tid_o         (m_tid),
+      .m_axis_tdest_o       (m_tdest),
+      .coh_req_tx_valid_i   (c_tx_valid[0]),
+      .coh_req_tx_ready_o   (c_tx_ready[0]),
+      .coh_req_tx_payload_i (c_tx_payload[0]),
+      .coh_req_tx_has_data_i(c_tx_has_data[0]),
+      .coh_req_tx_data_i    (c_tx_data[0]),
+      .coh_req_rx_valid_o   (c_rx_valid[0]),
+      .coh_req_rx_ready_i   (c_rx_ready[0]),
+      .coh_req_rx_payload_o (c_rx_payload[0]),
+      .coh_req_rx_has_data_o(c_rx_has_data[0]),
+      .coh_req_rx_data_o    (c_rx_data[0]),
+      .coh_snp_tx_valid_i   (c_tx_valid[1]),
+      .coh_snp_tx_ready_o   (c_tx_ready[1]),
+      .coh_snp_tx_payload_i (c_tx_payload[1]),
+      .coh_snp_tx_has_data_i(c_tx_has_data[1]),
+      .coh_snp_tx_data_i    (c_tx_data[1]),
+      .coh_snp_rx_valid_o   (c_rx_valid[1]),
+      .coh_snp_rx_ready_i   (c_rx_ready[1]),
+      .coh_snp_rx_payload_o (c_rx_payload[1]),
+      .coh_snp_rx_has_data_o(c_rx_has_data[1]),
+      .coh_snp_rx_data_o    (c_rx_data[1]),
+      .coh_rsp_tx_valid_i   (c_tx_valid[2]),
+      .coh_rsp_tx_ready_o   (c_tx_ready[2]),
+      .coh_rsp_tx_payload_i (c_tx_payload[2]),
+      .coh_rsp_tx_has_data_i(c_tx_has_data[2]),
+      .coh_rsp_tx_data_i    (c_tx_data[2]),
+      .coh_rsp_rx_valid_o   (c_rx_valid[2]),
+      .coh_rsp_rx_ready_i   (c_rx_ready[2]),
+      .coh_rsp_rx_payload_o (c_rx_payload[2]),
+      .coh_rsp_rx_has_data_o(c_rx_has_data[2]),
+      .coh_rsp_rx_data_o    (c_rx_data[2]),
+      .time_o               (time_now)
+    );
+
+    ag_tb_apb #(
+      .Name(die == 0 ? "A" : "B")
+    ) u_apb (
+      .clk_i    (clk),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+    );
+
+    ag_tb_stream_src #(
+      .Dir(die)
+    ) u_stream_src (
+      .clk_i   (clk),
+      .rst_ni  (rst_n[die]),
+      .tvalid_o(s_tvalid),
+      .tready_i(s_tready),
+      .tdata_o (s_tdata),
+      .tkeep_o (s_tkeep),
+      .tlast_o (s_tlast),
+      .tid_o   (s_tid),
+      .tdest_o (s_tdest)
+    );
+
+    ag_tb_stream_sink #(
+      .Dir(1 - die)
+    ) u_stream_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n[die]),
+      .tvalid_i(m_tvalid),
+      .tready_o(m_tready),
+      .tdata_i (m_tdata),
+      .tkeep_i (m_tkeep),
+      .tlast_i (m_tlast),
+      .tid_i   (m_tid),
+      .tdest_i (m_tdest)
+    );
+
+    for (genvar c = 0; c < 3; c++) begin : g_coh
+      ag_tb_coh_src #(
+        .Dir (die),
+        .Chan(ChReq + c)
+      ) u_src (
+        .clk_i     (clk),
+        .rst_ni    (rst_n[die]),
+        .valid_o   (c_tx_valid[c]),
+        .ready_i   (c_tx_ready[c]),
+        .payload_o (c_tx_payload[c]),
+        .has_data_o(c_tx_has_data[c]),
+        .data_o    (c_tx_data[c])
+      );
+
+      ag_tb_coh_sink #(
+        .Dir (1 - die),
+        .Chan(ChReq + c)
+      ) u_sink (
+        .clk_i     (clk),
+        .rst_ni    (rst_n[die]),
+        .valid_i   (c_rx_valid[c]),
+        .ready_o   (c_rx_ready[c]),
+        .payload_i (c_rx_payload[c]),
+        .has_data_i(c_rx_has_data[c]),
+        .data_i    (c_rx_data[c])
+      );
+    end
+
+    // PORT CHECKS
+    logic axi_outputs_zero;
+    logic handshake_outputs_low;
+    assign axi_outputs_zero = ({s_awready, s_wready, s_bvalid, s_bid, s_bresp, s_arready, s_rvalid, s_rid,
+                                s_rdata, s_rresp, s_rlast} == '0) &&
+                              ({m_awvalid, m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock,
+                                m_awcache, m_awprot, m_awqos, m_awregion, m_wvalid, m_wdata, m_wstrb,
+                                m_wlast, m_bready, m_arvalid, m_arid, m_araddr, m_arlen, m_arsize,
+                                m_arburst, m_arlock, m_arcache, m_arprot, m_arqos, m_arregion,
+                                m_rready} == '0);
+    assign handshake_outputs_low = !pready && !s_tready && !m_tvalid && !irq && !sb_tx_valid[die] &&
+                                   lane_tx[die] == '0 &&
+                                   !c_tx_ready[0] && !c_tx_ready[1] && !c_tx_ready[2] &&
+                                   !c_rx_valid[0] && !c_rx_valid[1] && !c_rx_valid[2];
+
+    // acceptance needs the link up, so flits on the die's own lanes; a few cycles of grace cover registered ready
+    int unsigned off_flit;
+    assign off_flit = (die == 0) ? u_mon_ab.off_flit : u_mon_ba.off_flit;
+
+    // the time counter counts cycles until time sync exists
+    logic [StampW-1:0] time_last;
+    always @(posedge clk) begin
+      if (check_ports && !irq_allowed[die] && irq !== 1'b0)
+        tb_error($sformatf("die %s: irq_o high with no interrupt enabled", die ? "B" : "A"));
+      if (check_ports && rst_n[die] && cycle > reset_release[die] + longint'(ResetQuiet) + 1 &&
+          time_now !== time_last + 1'b1)
+        tb_error($sformatf("die %s: time counter went from %0d to %0d", die ? "B" : "A", time_last, time_now));
+      time_last <= time_now;
+    end
+
+    always @(posedge clk) begin
+      // the tail of a packet cut by a cold link-up is taken while the link is down
+      if (check_ports && rst_n[die] && off_flit > 8 &&
+          ((s_tready && !(model.in_open[die] && model.in_pkt_droppable[die])) ||
+           c_tx_ready[0] || c_tx_ready[1] || c_tx_ready[2]))
+        tb_error($sformatf("die %s: stream or coherence input ready while its lanes carry no flits", die ? "B" : "A"));
+      if (check_ports && axi_outputs_zero !== 1'b1)
+        tb_error($sformatf("die %s: an AXI output of the ports not yet built is not zero", die ? "B" : "A"));
+      if (check_ports && (!rst_n[die] || cycle < reset_release[die] + longint'(ResetQuiet)) &&
+          handshake_outputs_low !== 1'b1)
+        tb_error($sformatf({"die %s in reset: pready=%0b s_axis_tready=%0b m_axis_tvalid=%0b irq=%0b sb_tx_valid=%0b ",
+                            "lanes=%0b coh tx_ready=%0b%0b%0b rx_valid=%0b%0b%0b"}, die ? "B" : "A", pready, s_tready,
+                           m_tvalid, irq, sb_tx_valid[die], lane_tx[die] != '0, c_tx_ready[0], c_tx_ready[1],
+                           c_tx_ready[2], c_rx_valid[0], c_rx_valid[1], c_rx_valid[2]));
+    end
+  end
+
+  // TEST CONTROL
+  string test_name;
+  int unsigned seed;
+  longint unsigned watchdog_limit;
+
+  `include "ag_tb_tests.svh"
+
+  initial begin
+    // power-on reset
+    for (int d = 0; d < NumDies; d++) begin
+      rst_n[d] = 1'b1;
+      reset_release[d] = 0;
+      irq_allowed[d] = 0;
+    end
+    #0.5;
+    for (int d = 0; d < NumDies; d++) rst_n[d] = 1'b0;
+
+    // A synchronized reset net that starts low from random state never falls, so its flops reset only at
+    // the first clock edge. The port checks start after that edge.
+    @(posedge clk);
+    @(negedge clk);
+    check_ports = 1;
+    u_phy.sb_active = 1;
+    model = new();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "link_x16";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 400000;
+    verbose = $test$plusargs("verbose");
+    keep_going = $test$plusargs("keep_going");
+    fork
+      run_test(test_name);
+      watchdog();
+    join_any
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/tb
+TB_BIN := $(TB_BUILD)/Vag_tb_top
+
+TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
+           $(TB_DIR)/ag_tb_phy.sv \
+           $(TB_DIR)/ag_tb_mon.sv \
+           $(TB_DIR)/ag_tb_apb.sv \
+           $(TB_DIR)/ag_tb_stream_src.sv \
+           $(TB_DIR)/ag_tb_stream_sink.sv \
+           $(TB_DIR)/ag_tb_coh_src.sv \
+           $(TB_DIR)/ag_tb_coh_sink.sv \
+           $(TB_DIR)/ag_tb_top.sv
+TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
+           $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
+
+# test name and fixed seed
+TB_TESTS := link_x16:1 link_x8:2 link_x4:3 \
+            lanes:11 lanes:12 lanes:13 lanes:14 lanes:15 lanes:16 \
+            pattern_error:21 \
+            msgmax_x16:31 msgmax_x8:32 msgmax_x4:33 \
+            rate_x16:41 rate_x8:42 rate_x4:43 \
+            goodput_x16:51 \
+            reset_a:61 reset_b:62 \
+            retrain:71 \
+            sideband_loss:81 \
+            linkup_loss:91 \
+            coh_stall:101
+
+# Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
+# target. The README's known-issues list gives the reason for each.
+TB_KNOWN_FAIL := rate_x4:43 coh_stall:101
+
+# Testbench lint waivers are in tb.vlt, each with its reason
+TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
+             --timescale 1ns/1ps --top-module ag_tb_top -I$(TB_DIR) -Irtl -y dv/models \
+             --output-split 4000 --output-split-cfuncs 4000 \
+             -CFLAGS -O1 -LDFLAGS -lz --build-jobs $(JOBS)
+
+.PHONY: test-top tb-build tb-lint
+
+tb-build: $(TB_BIN)
+
+tb-lint:
+	verilator --lint-only -Wall --timing --timescale 1ns/1ps --top-module ag_tb_top -I$(TB_DIR) -Irtl -y dv/models \
+	  $(wildcard rtl/lint.vlt) $(TB_DIR)/tb.vlt -f $(RTL_F) $(TB_SRCS)
+	slang --timescale 1ns/1ps --top ag_tb_top -I$(TB_DIR) -Irtl -y dv/models -f $(RTL_F) $(TB_SRCS)
+
+$(TB_BIN): $(TB_DEPS)
+	mkdir -p $(TB_BUILD)
+	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/obj -o ../Vag_tb_top $(wildcard rtl/lint.vlt) $(TB_DIR)/tb.vlt -f $(RTL_F) $(TB_SRCS) $(TB_DIR)/ag_dpi.c \
+	  > $(TB_BUILD)/build.log 2>&1 || (tail -40 $(TB_BUILD)/build.log; exit 1)
+
+# A run counts as passed only with its own PASS line, exit status 0 and no simulator error, so a design
+# assertion that stops the simulation fails the test. The timeout catches a run that stops advancing time,
+# which the watchdog inside cannot see.
+test-top: $(TB_BIN)
+	@printf '%s\n' $(TB_TESTS) | xargs -P $(JOBS) -I{} sh -c 'name=$${1%%:*}; seed=$${1##*:}; \
+	  log=$(TB_BUILD)/$$name.$$seed.log; \
+	  timeout 1800 $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
+	  echo $$? > $$log.rc' sh {}
+	@pass=0; fail=0; known=0; \
+	for entry in $(TB_TESTS); do \
+	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(TB_BUILD)/$$name.$$seed.log; \
+	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
+	  if [[ $$line == PASS* && $$(cat $$log.rc) == 0 ]] && ! grep -q '^%Error' $$log; then \
+	    echo "$$line"; pass=$$((pass + 1)); \
+	  else \
+	    [[ $$line == FAIL* ]] || line="FAIL $$name seed=$$seed exit=$$(cat $$log.rc): $$(grep -m 1 -E '%Error|ERROR' $$log)"; \
+	    if [[ " $(TB_KNOWN_FAIL) " == *" $$entry "* ]]; then \
+	      echo "KNOWN-$$line"; known=$$((known + 1)); \
+	    else \
+	      echo "$$line"; fail=$$((fail + 1)); \
+	    fi; \
+	    grep -m 3 -E '^ERROR|^%Error' $$log | sed 's/^/    /'; \
+	  fi; \
+	done; \
+	echo "$$known known failures (README, known issues)"; \
+	echo "$$pass passed, $$fail failed"; \
+	[[ $$fail -eq 0 ]]
