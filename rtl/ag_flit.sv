@@ -140,6 +140,7 @@ module ag_flit
       .rst_ni           (rst_ni),
       .time_i           (time_i),
       .up_flag_i        (up_flag_i),
+      .flit_en_i        (flit_en_i),
       .cold_start_i     (cold_start_i),
       .rx_beat_i        (rx_beat_i),
       .rx_beat_valid_i  (rx_beat_valid_i),

@@ -1,4 +1,4 @@
-// Slot packer for the next payload flit.
+// Slot packer with two flit images, one being packed and one closed and waiting for the send path.
 module ag_flit_pack
   import ag_pkg::*;
 (
@@ -23,21 +23,35 @@ module ag_flit_pack
   `include "ag_assert.svh"
 
   localparam int unsigned SlotIdxW = 4;
+  localparam int unsigned NumImages = 2;
 
   typedef logic [NumSlots-1:0][SlotW-1:0] slots_t;
   typedef slot_code_e [NumSlots-1:0] codes_t;
 
-  localparam codes_t EmptyMap = codes_t'({NumSlots{SLOT_EMPTY}});
+  typedef struct packed {
+    logic [SlotIdxW-1:0] used;   // slots filled
+    logic [3:0]          count;  // messages
+    codes_t              map;
+    slots_t              slots;
+  } image_t;
 
-  logic [SlotIdxW-1:0] used_q, used_d;  // slots filled
-  logic [3:0] count_q, count_d;
+  localparam image_t EmptyImage = '{
+      used: '0,
+      count: '0,
+      map: codes_t'({NumSlots{SLOT_EMPTY}}),
+      slots: '0
+  };
+
+  image_t [NumImages-1:0] image_q, image_d;
+  logic open_q, open_d;  // image being packed
+  logic closed_q, closed_d;  // the other image holds a closed flit
   logic [3:0] free_q, free_d;
-  codes_t map_q, map_d;
-  slots_t slots_q, slots_d;
 
   logic [SlotIdxW-1:0] length;
   logic                accept;
   logic [SlotIdxW-1:0] base;
+  logic                send_image;
+  logic                done;
 
   // HANDSHAKE
   // A pick is taken only if it fits, so the arbiter may offer a message longer than the free space and wait.
@@ -45,81 +59,97 @@ module ag_flit_pack
   assign pick_ready_o = (length <= free_q);
   assign accept       = pick_valid_i && pick_ready_o;
 
-  // PLACEMENT
-  // A take hands the current flit to the send path, and a pick in the same cycle opens the next one.
-  always_comb begin
-    if (take_i) begin
-      base    = '0;
-      count_d = '0;
-      map_d   = EmptyMap;
-      slots_d = '0;
-    end else begin
-      base    = used_q;
-      count_d = count_q;
-      map_d   = map_q;
-      slots_d = slots_q;
-    end
-    used_d = base;
+  // The send path takes the closed flit when there is one, else the open one.
+  assign send_image   = closed_q ? !open_q : open_q;
 
+  // PLACEMENT
+  // A flit closes when it reaches the message cap or runs out of slots, and packing moves on to the other
+  // image at once. Only while a closed flit is still waiting does a full open flit show no free slots.
+  always_comb begin
+    image_d  = image_q;
+    open_d   = open_q;
+    closed_d = closed_q;
+
+    if (take_i) begin
+      image_d[send_image] = EmptyImage;
+      closed_d            = 1'b0;
+    end
+
+    base = image_d[open_q].used;
     if (accept) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         for (int unsigned j = 0; j < MaxMsgSlots; j++) begin
           if ((SlotIdxW'(j) < length) && (base + SlotIdxW'(j) == SlotIdxW'(s))) begin
-            map_d[s]   = (j == 0) ? SLOT_HEAD : SLOT_BODY;
-            slots_d[s] = pick_msg_i[SlotW*j+:SlotW];
+            image_d[open_q].map[s]   = (j == 0) ? SLOT_HEAD : SLOT_BODY;
+            image_d[open_q].slots[s] = pick_msg_i[SlotW*j+:SlotW];
           end
         end
       end
-      used_d  = base + length;
-      count_d = count_d + 4'd1;
+      image_d[open_q].used  = base + length;
+      image_d[open_q].count = image_d[open_q].count + 4'd1;
     end
 
-    free_d = 4'(NumSlots) - used_d;
-    if (count_d >= width_msg_cap(width_i)) begin
+    done = (image_d[open_q].count >= width_msg_cap(width_i)) ||
+        (image_d[open_q].used == SlotIdxW'(NumSlots));
+
+    if (done && !closed_d) begin
+      closed_d = 1'b1;
+      open_d   = !open_q;
+      free_d   = 4'(NumSlots);
+    end else if (done) begin
       free_d = '0;
+    end else begin
+      free_d = 4'(NumSlots) - image_d[open_q].used;
     end
   end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q  <= '0;
-      count_q <= '0;
-      free_q  <= '0;
-      map_q   <= EmptyMap;
+      open_q   <= 1'b0;
+      closed_q <= 1'b0;
+      free_q   <= '0;
     end else if (cold_start_i) begin
-      used_q  <= '0;
-      count_q <= '0;
-      free_q  <= 4'(NumSlots);
-      map_q   <= EmptyMap;
+      open_q   <= 1'b0;
+      closed_q <= 1'b0;
+      free_q   <= 4'(NumSlots);
     end else begin
-      used_q  <= used_d;
-      count_q <= count_d;
-      free_q  <= free_d;
-      map_q   <= map_d;
+      open_q   <= open_d;
+      closed_q <= closed_d;
+      free_q   <= free_d;
     end
   end
 
   // empty slots hold zero, so the payload is cleared with the map
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slots_q <= '0;
+      image_q <= {NumImages{EmptyImage}};
     end else if (cold_start_i) begin
-      slots_q <= '0;
+      image_q <= {NumImages{EmptyImage}};
     end else begin
-      slots_q <= slots_d;
+      image_q <= image_d;
     end
   end
 
   assign pack_slots_free_o = free_q;
-  assign count_o           = count_q;
-  assign map_o             = map_q;
-  assign slots_o           = slots_q;
+  assign count_o           = image_q[send_image].count;
+  assign map_o             = image_q[send_image].map;
+  assign slots_o           = image_q[send_image].slots;
 
   // ASSERTIONS
   `AG_ASSERT(PickLength, pick_valid_i |-> (length >= 4'd1) && (length <= 4'(MaxMsgSlots)))
-  `AG_ASSERT(FreeMatchesUsed, (free_q == '0) || (free_q == 4'(NumSlots) - used_q))
-  `AG_ASSERT(CountNotAboveUsed, count_q <= used_q)
+  `AG_ASSERT(FreeMatchesUsed, (free_q == '0) || (free_q == 4'(NumSlots) - image_q[open_q].used))
+  `AG_ASSERT(NoFreeOnlyBehindClosed, (free_q == '0) |-> closed_q || (image_q[open_q].used == '0))
+  `AG_ASSERT(OtherEmptyUnlessClosed,
+             !closed_q |-> (image_q[!open_q].count == '0) && (image_q[!open_q].used == '0))
+  `AG_ASSERT(ClosedHoldsMessages, closed_q |-> image_q[!open_q].count != '0)
+  `AG_ASSERT(ClosedUntilTaken,
+             closed_q && !take_i && !cold_start_i |=> closed_q && (open_q == $past(open_q)))
+  `AG_ASSERT(CountNotAboveUsed0, image_q[0].count <= image_q[0].used)
+  `AG_ASSERT(CountNotAboveUsed1, image_q[1].count <= image_q[1].used)
   `AG_ASSERT_KNOWN(ReadyKnown, pick_ready_o)
+  `AG_COVER(PickWhileClosedWaits, accept && closed_q && !take_i)
+  `AG_COVER(FullBehindClosed, closed_q && (free_q == '0))
+  `AG_COVER(TakeClosedAndClose, take_i && closed_q && closed_d && (open_d != open_q))
 
 endmodule

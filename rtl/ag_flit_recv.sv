@@ -8,6 +8,7 @@ module ag_flit_recv
     input logic              clk_i,
     input logic              rst_ni,
     input logic [StampW-1:0] time_i,
+    input logic              flit_en_i,
     input logic              up_flag_i,
     input logic              cold_start_i,
 
@@ -138,6 +139,7 @@ module ag_flit_recv
 
   logic       [     StampW-1:0] arrive_stamp_q;
   logic                         arrive_pend_q;
+  logic                         flit_en_q;
   logic                         sof_seen;
   logic       [     StampW-1:0] sof_stamp;
 
@@ -262,13 +264,25 @@ module ag_flit_recv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flit_en_q <= 1'b0;
+    end else begin
+      flit_en_q <= flit_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       arrive_stamp_q <= '0;
       arrive_pend_q  <= 1'b0;
     end else begin
       if (rx_flit_arrive_i) begin
         arrive_stamp_q <= time_i;
       end
-      if (sof_seen) begin
+      // A flit whose first word arrived as flits were switched off never brings its first beat. The
+      // peer's flits can arrive before this die switches flits on, so the pairing runs while they are off.
+      if (flit_en_q && !flit_en_i) begin
+        arrive_pend_q <= 1'b0;
+      end else if (sof_seen) begin
         arrive_pend_q <= rx_flit_arrive_i && arrive_pend_q;
       end else if (rx_flit_arrive_i) begin
         arrive_pend_q <= 1'b1;
@@ -500,10 +514,11 @@ module ag_flit_recv
   assign ack_seq_o         = last_seq_q;
 
   // ASSERTIONS
+  // The lanes may still deliver the tail of a flit in the cycles after flits were switched off. A second
+  // arrival before the first beat is legal: the peer's lanes can stop between the two as it resets.
   `AG_ASSERT(ArriveBeforeStart,
-             rx_beat_valid_i && rx_beat_sof_i |-> arrive_pend_q || rx_flit_arrive_i)
-  `AG_ASSERT(OneArrivePerFlit,
-             rx_flit_arrive_i && arrive_pend_q |-> rx_beat_valid_i && rx_beat_sof_i)
+             flit_en_i && rx_beat_valid_i && rx_beat_sof_i |-> arrive_pend_q || rx_flit_arrive_i)
+
   `AG_ASSERT(ClaimFree, (claim_o & ~buf_free_i) == '0)
   `AG_ASSERT(WriteOwnBuffer, wr_valid_o && !start |-> !buf_free_i[wr_buf_o])
   `AG_ASSERT(DrainHeldBuffer, drain_valid_o |-> tree_held_q)

@@ -221,11 +221,12 @@ module ag_flit_send
         next_seq_q <= next_seq_q + 1'b1;
       end
 
-      // a flit of m messages keeps the next payload flit m cycles away, one message per receive cycle
+      // A flit of m messages keeps the next payload flit start m cycles after its own. Decisions are one flit
+      // time apart, and the count is read one cycle after it is loaded, so m - 1 is loaded.
       if (refresh) begin
         pace_q <= '0;
       end else if (decide && payload_go) begin
-        pace_q <= pack_count_i;
+        pace_q <= (pack_count_i != '0) ? pack_count_i - 1'b1 : '0;
       end else if (pace_q != '0) begin
         pace_q <= pace_q - 1'b1;
       end
