@@ -426,7 +426,8 @@ align and flit states, so the receive delay is fixed from then on. All active la
 first, which covers a lane-to-lane skew of 224 UI whatever the bit offsets, more than the 96 UI required. The
 common wire delay does not count against this figure. The receiver is locked when the start marker and the
 next two markers are right on every active lane (code, logical lane and count). A wrong marker or a missing
-one before that restarts the deskew.
+one before that restarts the deskew. With clean markers on every active lane, the receiver locks within 256
+cycles of the first align-mode marker reaching it.
 
 Training and link states
 ------------------------

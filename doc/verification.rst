@@ -386,6 +386,12 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
      - 20
      - x16 reversed, the sender's marker interval raised from 64 to 1000 for 3,000 cycles while the receiver
        keeps 64; every active lane must report marker errors, unused lanes none, and none once markers return
+   * - ``lane_lock_restart``
+     - 21
+     - three trainings (x16 reversed, x16, x8 reversed) with 8 to 12 wrong align markers from the third marker
+       on and at most two right markers between them, first in the count on one lane, then in the count, the
+       lane field or the whole word on one or both of two lanes. ``rx_locked_o`` must stay low until three
+       right markers have passed the wire and rise within 112 cycles of the last wrong one
 
 Link tests print the lock time, beats and flits received, markers, naks (requested, sent, received), nak
 latency, launch-to-arrival delay, beat latency, the shortest notice lead and the marker gaps.

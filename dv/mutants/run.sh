@@ -56,10 +56,16 @@ fi
 rm -f "$out"/base-*.result
 
 cut -f1 <<<"$rows" | xargs -r -P "$jobs" -n 1 "$0" --one
-cat "$out"/*.result | awk -F'\t' '
+# a survivor shown to be equivalent is waived in waivers.tsv with its reason, at most two in all
+waivers=dv/mutants/waivers.tsv
+(($(grep -vc '^id' "$waivers") <= 2)) || { echo "more than two waivers in $waivers"; exit 1; }
+cat "$out"/*.result | awk -F'\t' -v waivers="$waivers" '
+  BEGIN { while ((getline line < waivers) > 0) { split(line, f, "\t"); waived[f[1]] = 1 } }
+  $5 == "survived" && ($1 in waived) { $5 = "waived"; print $1 " survived, waived as equivalent" }
   { count[$5]++; if ($5 == "survived") bad++ }
   END {
-    printf "%d killed, %d survived, %d build-error, %d timeout, %d line-gone\n",
-      count["killed"], count["survived"], count["build-error"], count["timeout"], count["line-gone"]
+    printf "%d killed, %d survived, %d waived, %d build-error, %d timeout, %d line-gone\n",
+      count["killed"], count["survived"], count["waived"], count["build-error"], count["timeout"],
+      count["line-gone"]
     exit bad > 0
   }'

@@ -7,7 +7,12 @@ module ag_lane_tb;
   localparam int unsigned MaxSkew = 96;  // UI
   localparam int unsigned HistWords = 6;
   localparam int unsigned HistW = HistWords * LaneW;
-  localparam int unsigned LockLimit = 3000;
+  localparam int unsigned LockLimit = 256;  // lock bound of the specification, Lanes
+  int unsigned lock_limit = LockLimit;  // the lock restart test bounds the lock after its last wrong marker
+  localparam int unsigned AlignGap = 16;  // cycles between align markers
+  // After the last wrong marker: up to two markers to regain a bit offset, one missed as the deskew
+  // restarts, the start marker and two right ones, and one period for skew, buffer and pipeline.
+  localparam int unsigned RestartLockMax = 7 * AlignGap;
   // a nak requested with nothing in the way leaves within this many cycles
   localparam int unsigned NakLatMax = LaneTxLat + 2;
 
@@ -231,6 +236,20 @@ module ag_lane_tb;
   bit source_on;
   bit no_naks;  // debug switch
   bit loss_expected;  // markers are further apart than the receiver allows
+
+  // ALIGN MARKER CORRUPTION
+  int unsigned restart_left;  // markers still to corrupt
+  int unsigned restart_skip;  // right markers before the next wrong one
+  int unsigned restart_skip_max;
+  bit restart_skip_random;
+  int unsigned restart_lane[2];  // logical lanes that may be hit
+  int unsigned restart_lane_count;
+  bit restart_any_field;  // lane field and whole word besides the count
+  bit restart_watch;
+  int unsigned restart_corrupted;
+  int unsigned restart_words;  // lane words corrupted
+  longint unsigned restart_last_at;  // wire cycle of the last wrong marker
+  longint unsigned restart_lock_at;
 
   // FIGURES
   longint unsigned beats_sent;
@@ -708,6 +727,35 @@ module ag_lane_tb;
       if (kind == WORD_MARKER) marker_injected[rx_lane(int'(tx_map[lanes_k-1]))]++;
       minority_corrupted++;
     end
+
+    // align markers wrong on one or two lanes, at most two right markers in a row
+    if (kind == WORD_MARKER && wire_mode == LANE_ALIGN && restart_left != 0) begin
+      if (restart_skip != 0) begin
+        restart_skip--;
+      end else begin
+        restart_corrupt();
+        restart_left--;
+        restart_last_at = cycle;
+        restart_skip = restart_skip_random ? rand32() % (restart_skip_max + 1) : restart_skip_max;
+      end
+    end
+  endfunction
+
+  function automatic void restart_corrupt();
+    int unsigned hit = 1;
+    int unsigned p;
+    if (restart_lane_count == 2) hit = 1 + rand32() % 3;
+    for (int i = 0; i < int'(restart_lane_count); i++) begin
+      if (!hit[i]) continue;
+      p = int'(tx_map[restart_lane[i]]);
+      case (restart_any_field ? rand32() % 3 : 0)
+        0: flips[p][6:0] = 7'(1 + rand32() % 127);
+        1: flips[p][15:8] = 8'(1 + rand32() % 255);
+        default: do flips[p] = rand32(); while (flips[p] == '0);
+      endcase
+      restart_words++;
+    end
+    restart_corrupted++;
   endfunction
 
   // LINK MODEL
@@ -830,6 +878,25 @@ module ag_lane_tb;
     end
   endfunction
 
+  // no window of three markers is right on every lane before the corruption ends
+  function automatic void restart_step();
+    if (!restart_watch || !rst_ni || mode_b != LANE_ALIGN || restart_lock_at != 0 || !rx_locked_b)
+      return;
+    restart_lock_at = cycle;
+    if (restart_left != 0)
+      fail($sformatf(
+           "rx_locked_o with %0d wrong markers still to come, %0d sent",
+           restart_left,
+           restart_corrupted
+           ));
+    else if (cycle <= restart_last_at + 3 * AlignGap)
+      fail($sformatf(
+           "rx_locked_o %0d cycles after the last wrong marker, three right markers take %0d",
+           cycle - restart_last_at,
+           3 * AlignGap
+           ));
+  endfunction
+
   // every step in a fixed order, so that no check races another
 
   always @(posedge clk_i) begin
@@ -839,6 +906,7 @@ module ag_lane_tb;
     decode_step();
     link_step();
     receive_step();
+    restart_step();
     cycle <= cycle + 1;
   end
 
@@ -925,10 +993,10 @@ module ag_lane_tb;
     mode_a <= LANE_ALIGN;
     mode_b <= LANE_ALIGN;
     start = cycle;
-    while (!rx_locked_b && cycle - start < 64'(LockLimit)) @(posedge clk_i);
+    while (!rx_locked_b && cycle - start < 64'(lock_limit)) @(posedge clk_i);
     lock_cycles = int'(cycle - start);
     if (!rx_locked_b) begin
-      fail($sformatf("watchdog: no rx_locked_o after %0d cycles of markers", LockLimit));
+      fail($sformatf("watchdog: no rx_locked_o after %0d cycles of markers", lock_limit));
       return;
     end
     run(100);
@@ -1197,6 +1265,75 @@ module ag_lane_tb;
     figures = $sformatf("errors_per_lane_min=%0d %s", lost_min, link_figures(lock_cycles));
   endtask
 
+  // one training with wrong align markers, given as lanes and corrupted fields
+  task automatic restart_phase(input width_e new_width, input logic reverse,
+                               input int unsigned lane_count, input bit any_field,
+                               input bit skip_random, output int unsigned corrupted,
+                               output int unsigned lock_after, output int unsigned lock_cycles);
+    int unsigned lanes = width_lanes(new_width);
+    restart_lane[0] = rand32() % lanes;
+    do restart_lane[1] = rand32() % lanes; while (restart_lane[1] == restart_lane[0]);
+    restart_lane_count = lane_count;
+    restart_any_field = any_field;
+    restart_skip_random = skip_random;
+    restart_skip_max = skip_random ? 2 : 1;
+    // the first two markers give the bit offsets
+    restart_skip = 2;
+    restart_left = 8 + rand32() % 5;
+    restart_corrupted = 0;
+    restart_lock_at = 0;
+    restart_watch = 1'b1;
+    nak_pct = 2;
+    hold_pct = 3;
+    link_phase(new_width, reverse, 3000, lock_cycles);
+    restart_watch = 1'b0;
+    corrupted = restart_corrupted;
+    lock_after = 0;
+    if (restart_left != 0) begin
+      fail($sformatf("%0d align markers left uncorrupted", restart_left));
+    end else if (restart_lock_at != 0) begin
+      lock_after = int'(restart_lock_at - restart_last_at);
+      if (lock_after > RestartLockMax)
+        fail($sformatf(
+             "rx_locked_o %0d cycles after the last wrong marker, limit %0d",
+             lock_after,
+             RestartLockMax
+             ));
+    end
+  endtask
+
+  task automatic test_lock_restart(output string figures);
+    int unsigned corrupted  [3];
+    int unsigned lock_after [3];
+    int unsigned lock_cycles[3];
+    lock_limit = 3000;
+    am_interval <= 16'd128;
+    // count field on one lane, every other marker
+    dead = random_dead(1);
+    random_skew(0, MaxSkew);
+    restart_phase(WIDTH_X16, 1'b1, 1, 1'b0, 1'b0, corrupted[0], lock_after[0], lock_cycles[0]);
+    // any field on two lanes, up to two right markers between wrong ones
+    dead = random_dead(2);
+    random_skew(0, MaxSkew);
+    restart_phase(WIDTH_X16, 1'b0, 2, 1'b1, 1'b1, corrupted[1], lock_after[1], lock_cycles[1]);
+    dead = random_dead(4);
+    random_skew(0, MaxSkew);
+    restart_phase(WIDTH_X8, 1'b1, 2, 1'b1, 1'b1, corrupted[2], lock_after[2], lock_cycles[2]);
+    figures = $sformatf(
+        "corrupted=%0d,%0d,%0d lane_words=%0d lock_after=%0d,%0d,%0d %s",
+        corrupted[0],
+        corrupted[1],
+        corrupted[2],
+        restart_words,
+        lock_after[0],
+        lock_after[1],
+        lock_after[2],
+        link_figures(
+            lock_cycles[2]
+        )
+    );
+  endtask
+
   // MAIN
   string test_name;
 
@@ -1215,6 +1352,11 @@ module ag_lane_tb;
     nak_corrupt_pct = 0;
     word_flip_pct = 0;
     loss_expected = 1'b0;
+    restart_left = 0;
+    restart_watch = 1'b0;
+    restart_words = 0;
+    restart_last_at = 0;
+    restart_lock_at = 0;
     b_interval = '0;
     dead = '0;
     lanes_k = 16;
@@ -1275,6 +1417,7 @@ module ag_lane_tb;
       "relock": test_relock(figures);
       "reset": test_reset(figures);
       "marker_loss": test_marker_loss(figures);
+      "lock_restart": test_lock_restart(figures);
       default: begin
         fail($sformatf("unknown test %s", test_name));
         figures = "";
