@@ -67,7 +67,7 @@ testbench's CRC expectations.
 Figures from the runs named in the last column, on fixed seeds with the PHY model's random skew (up to 96 UI),
 wire delay and lane faults.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target or bound | Measured | Make target |
 | --- | --- | --- | --- |
 | Stream goodput at x16 | 3 beats per flit, 122.88 Gb/s | 0.750 beats per cycle, 122.86 Gb/s | `make test-top` (goodput_x16) |
 | One-slot messages per cycle at x16, x8, x4 | 1.0, 1.0, 0.9375 | 1.000, 1.000, 0.553 (x4 missed, see known issues) | `make test-top` (rate_x16, rate_x8, rate_x4) |
