@@ -96,6 +96,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
-| CI takes longer than its ten-minute aim | The top-level testbench build spends most of its time compiling one large generated C++ function. |
+| CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
 | Transfers lost in flight at a die reset are counted by neither die | `CNT_DROPPED` and `CNT_COH_LOST` count only what the sender's queues drop. |
 | The replay models read the nak request to `ag_lane` as a level sampled at insertion | `ag_lane` takes a one-cycle request and keeps the newest sequence. The two are reconciled when replay lands. |
