@@ -9,51 +9,7 @@ localparam int unsigned StatusWidthLsb = 4;
 localparam int unsigned StatusReversed = 8;
 localparam int unsigned AmIntervalDefault = 4096;
 
-function automatic link_state_e status_state(input logic [3:0] field);
-  return link_state_e'(field);
-endfunction
-
-function automatic int unsigned status_width(input logic [1:0] field);
-  return width_lanes(width_e'(field));
-endfunction
-
-function automatic logic [31:0] ctrl_value(input bit link_en, input width_e max_width, input bit retrain);
-  logic [31:0] value;
-  value = CtrlEnables;
-  value[CtrlLinkEn] = link_en;
-  value[CtrlMaxWidthLsb+:2] = max_width;
-  value[CtrlRetrain] = retrain;
-  return value;
-endfunction
-
-// REGISTER ACCESS
-task automatic reg_write(input int unsigned die, input logic [11:0] addr, input logic [31:0] data);
-  if (die == DieA) g_die[0].u_apb.write(addr, data);
-  else g_die[1].u_apb.write(addr, data);
-endtask
-
-task automatic reg_read(input int unsigned die, input logic [11:0] addr, output logic [31:0] data);
-  if (die == DieA) g_die[0].u_apb.read(addr, data);
-  else g_die[1].u_apb.read(addr, data);
-endtask
-
-task automatic reg_access(input int unsigned die, input logic write, input logic [11:0] addr,
-                          input logic [31:0] wdata, output logic [31:0] rdata, output int unsigned waits);
-  logic slverr;
-  if (die == DieA) g_die[0].u_apb.access(write, addr, wdata, rdata, slverr, waits);
-  else g_die[1].u_apb.access(write, addr, wdata, rdata, slverr, waits);
-  if (slverr) tb_error($sformatf("APB %s: PSLVERR at address %03h", die_name(die), addr));
-endtask
-
-function automatic bit apb_busy(input int unsigned die);
-  return (die == DieA) ? g_die[0].u_apb.busy : g_die[1].u_apb.busy;
-endfunction
-
-function automatic string die_name(input int unsigned die);
-  return (die == DieA) ? "A" : "B";
-endfunction
-
-// STATUS POLLING
+// TEST STATE
 bit verbose;
 bit keep_going;
 bit poll_en;
@@ -62,646 +18,465 @@ logic [31:0] status_value[NumDies];
 bit status_fresh[NumDies];
 int unsigned ups_seen[NumDies];
 bit was_up[NumDies];
-
-task automatic status_poller();
-  logic [31:0] value;
-  forever begin
-    for (int unsigned die = 0; die < NumDies; die++) begin
-      if (poll_en && !poll_hold[die] && rst_n[die]) begin
-        reg_read(die, RegStatus, value);
-        if (!poll_hold[die] && rst_n[die]) begin
-          if (verbose && value[7:0] != status_value[die][7:0])
-            $display("cycle %0d: die %s status %08h state %0d", cycle, die_name(die), value, status_state(value[StatusStateLsb+:4]));
-          status_value[die] = value;
-          status_fresh[die] = 1;
-          if (status_state(value[StatusStateLsb+:4]) != LS_UP) begin
-            model.link_down_seen(die, cycle);
-            was_up[die] = 0;
-          end else if (!was_up[die]) begin
-            was_up[die] = 1;
-            ups_seen[die]++;
-          end
-        end
-      end
-    end
-    repeat (4) @(posedge clk);
-  end
-endtask
-
-function automatic bit link_up(input int unsigned die);
-  return rst_n[die] && status_fresh[die] && status_state(status_value[die][StatusStateLsb+:4]) == LS_UP;
-endfunction
-
-task automatic wait_link_up(input longint unsigned limit, output longint unsigned took);
-  longint unsigned start;
-  start = cycle;
-  for (int d = 0; d < NumDies; d++) status_fresh[d] = 0;
-  while (!(link_up(DieA) && link_up(DieB)) && cycle - start < limit) @(posedge clk);
-  took = cycle - start;
-  if (!(link_up(DieA) && link_up(DieB)))
-    tb_error($sformatf("link not up after %0d cycles (state A %0d, B %0d)", limit,
-                       status_state(status_value[DieA][StatusStateLsb+:4]), status_state(status_value[DieB][StatusStateLsb+:4])));
-endtask
-
-task automatic wait_link_down(input int unsigned die, input longint unsigned limit);
-  longint unsigned start;
-  start = cycle;
-  status_fresh[die] = 0;
-  while ((!status_fresh[die] || link_up(die)) && cycle - start < limit) @(posedge clk);
-  if (link_up(die)) tb_error($sformatf("die %s link still up %0d cycles after the event", die_name(die), limit));
-endtask
-
-// RESETS
-task automatic reset_both(input int unsigned cycles);
-  for (int d = 0; d < NumDies; d++) rst_n[d] = 1'b0;
-  repeat (cycles) @(posedge clk);
-  for (int d = 0; d < NumDies; d++) begin
-    rst_n[d] <= 1'b1;
-    reset_release[d] = cycle + 1;
-  end
-  fork
-    first_access_check(DieA);
-    first_access_check(DieB);
-  join
-endtask
-
-// An access started with the release of rst_ni waits out the synchronizer: PREADY is low at the first three
-// rising edges and the transfer completes at the fourth with reset values.
-task automatic first_access_check(input int unsigned die);
-  logic [31:0] value;
-  int unsigned waits;
-  reg_access(die, 1'b0, RegCtrl, 32'h0, value, waits);
-  if (value !== CtrlReset || waits != 2)
-    tb_error($sformatf("die %s: first read after reset gives control %08h after %0d wait states, expected %08h after 2",
-                       die_name(die), value, waits, CtrlReset));
-  reg_access(die, 1'b0, RegId, 32'h0, value, waits);
-  if (value !== IdValue || waits != 0)
-    tb_error($sformatf("die %s: identity reads %08h after %0d wait states, expected %08h at once", die_name(die),
-                       value, waits, IdValue));
-endtask
-
-task automatic reset_die(input int unsigned die, input int unsigned cycles);
-  poll_hold[die] = 1;
-  while (apb_busy(die)) @(posedge clk);
-  @(posedge clk);
-  rst_n[die] <= 1'b0;
-  @(negedge clk);
-  model.die_reset(die, cycle);
-  status_fresh[die] = 0;
-  was_up[die] = 0;
-  repeat (cycles) @(posedge clk);
-  rst_n[die] <= 1'b1;
-  reset_release[die] = cycle + 1;
-  first_access_check(die);
-  poll_hold[die] = 0;
-endtask
-
-// PHY DRAWS
 logic [31:0] rtt[NumDies];
 int unsigned wire_delay;
 int unsigned dead_count;
 bit reversed;
 logic [NumLanes-1:0] dead_mask;
-
-task automatic draw_phy(input bit allow_reverse, input int unsigned dead_lanes, input bit random_dead);
-  int unsigned lane;
-  wire_delay = 2 + $urandom % 39;
-  reversed = allow_reverse ? 1'($urandom) : 1'b0;
-  dead_count = random_dead ? $urandom % (dead_lanes + 1) : dead_lanes;
-  dead_mask = '0;
-  while ($countones(dead_mask) < dead_count) begin
-    lane = $urandom % NumLanes;
-    dead_mask[lane] = 1'b1;
-  end
-  for (int d = 0; d < NumDirs; d++) begin
-    u_phy.wire_delay[d] = wire_delay;
-    u_phy.reverse[d] = reversed;
-    u_phy.sb_delay[d] = 8 + $urandom % 33;
-    for (int p = 0; p < NumLanes; p++) begin
-      u_phy.skew[d][p] = $urandom % 97;
-      u_phy.dead[d][p] = dead_mask[p];
-    end
-  end
-endtask
-
-function automatic string phy_figures();
-  int unsigned max_skew;
-  max_skew = 0;
-  for (int p = 0; p < NumLanes; p++) if (u_phy.skew[0][p] > max_skew) max_skew = u_phy.skew[0][p];
-  return $sformatf("delay=%0d max_skew=%0dUI reversed=%0b dead=%05h%s", wire_delay + 1, max_skew, reversed, dead_mask,
-                   (rtt[0] == '0) ? "" : $sformatf(" rtt=%0d one_way=%0d", rtt[0][15:0], rtt[0][31:16]));
-endfunction
-
-// expected width and lanes from the dead lanes and the maximum widths
-function automatic int unsigned expected_width(input int unsigned max_lanes);
-  int unsigned good;
-  good = NumLanes - $countones(dead_mask);
-  if (good >= 16 && max_lanes >= 16) return 16;
-  if (good >= 8 && max_lanes >= 8) return 8;
-  if (good >= 4) return 4;
-  return 0;
-endfunction
-
-function automatic logic [NumLanes-1:0] expected_lanes(input int unsigned width);
-  logic [NumLanes-1:0] lanes;
-  int unsigned taken;
-  lanes = '0;
-  taken = 0;
-  for (int p = 0; p < NumLanes; p++)
-    if (!dead_mask[p] && taken < width) begin
-      lanes[p] = 1'b1;
-      taken++;
-    end
-  return lanes;
-endfunction
-
-// width and lane map against the dead lanes, from the status registers and the wire
-task automatic check_link_shape(input int unsigned max_lanes);
-  int unsigned width;
-  logic [NumLanes-1:0] lanes;
-  logic [NumLanes-1:0] rx_lanes;  // receiver numbering
-  logic [31:0] value;
-  int lane_rtt;
-  width = expected_width(max_lanes);
-  lanes = expected_lanes(width);
-  for (int p = 0; p < NumLanes; p++) rx_lanes[p] = reversed ? lanes[NumLanes-1-p] : lanes[p];
-  for (int d = 0; d < NumDies; d++) begin
-    reg_read(d, RegStatus, value);
-    if (status_width(value[StatusWidthLsb+:2]) != width)
-      tb_error($sformatf("die %s: status width x%0d, expected x%0d", die_name(d), status_width(value[StatusWidthLsb+:2]), width));
-    if (value[StatusReversed] !== reversed)
-      tb_error($sformatf("die %s: status reversed %0b, expected %0b", die_name(d), value[StatusReversed],
-                         reversed));
-    reg_read(d, RegLaneTx, value);
-    if (value[NumLanes-1:0] !== lanes)
-      tb_error($sformatf("die %s: transmit lanes %05h, expected %05h", die_name(d), value[NumLanes-1:0], lanes));
-    reg_read(d, RegLaneRx, value);
-    if (value[NumLanes-1:0] !== rx_lanes)
-      tb_error($sformatf("die %s: receive lanes %05h, expected %05h", die_name(d), value[NumLanes-1:0],
-                         rx_lanes));
-  end
-  // flit round trip is the lane round trip plus two flit times and CRC checks, D is half the lane round trip
-  for (int d = 0; d < NumDies; d++) begin
-    reg_read(d, RegRtt, value);
-    rtt[d] = value;
-    lane_rtt = int'(value[15:0]) - 2 * (64 / int'(width) + 2);
-    if (lane_rtt / 2 != int'(value[31:16]) || int'(value[31:16]) < int'(wire_delay) + 1)
-      tb_error($sformatf("die %s: round trip %0d and one-way delay %0d do not fit x%0d and a wire delay of %0d",
-                         die_name(d), value[15:0], value[31:16], width, wire_delay + 1));
-  end
-  repeat (2 * AmIntervalDefault) begin
-    if (u_mon_ab.mode == 3 && u_mon_ba.mode == 3) break;
-    @(posedge clk);
-  end
-  if (u_mon_ab.session_width != width || u_mon_ab.session_lanes != lanes)
-    tb_error($sformatf("wire A>B: x%0d on lanes %05h, expected x%0d on %05h", u_mon_ab.session_width,
-                       u_mon_ab.session_lanes, width, lanes));
-  if (u_mon_ba.session_width != width || u_mon_ba.session_lanes != lanes)
-    tb_error($sformatf("wire B>A: x%0d on lanes %05h, expected x%0d on %05h", u_mon_ba.session_width,
-                       u_mon_ba.session_lanes, width, lanes));
-endtask
-
-
-// TRAFFIC
-task automatic traffic(input bit stream, input bit coh, input int unsigned valid_pct,
-                       input int unsigned ready_pct, input int unsigned data_pct, input bit full_keep);
-  g_die[0].u_stream_src.enable = stream;
-  g_die[1].u_stream_src.enable = stream;
-  g_die[0].u_stream_src.valid_pct = valid_pct;
-  g_die[1].u_stream_src.valid_pct = valid_pct;
-  g_die[0].u_stream_src.full_keep = full_keep;
-  g_die[1].u_stream_src.full_keep = full_keep;
-  g_die[0].u_stream_sink.ready_pct = ready_pct;
-  g_die[1].u_stream_sink.ready_pct = ready_pct;
-  g_die[0].g_coh[0].u_src.enable = coh;
-  g_die[0].g_coh[1].u_src.enable = coh;
-  g_die[0].g_coh[2].u_src.enable = coh;
-  g_die[1].g_coh[0].u_src.enable = coh;
-  g_die[1].g_coh[1].u_src.enable = coh;
-  g_die[1].g_coh[2].u_src.enable = coh;
-  g_die[0].g_coh[0].u_src.valid_pct = valid_pct;
-  g_die[0].g_coh[1].u_src.valid_pct = valid_pct;
-  g_die[0].g_coh[2].u_src.valid_pct = valid_pct;
-  g_die[1].g_coh[0].u_src.valid_pct = valid_pct;
-  g_die[1].g_coh[1].u_src.valid_pct = valid_pct;
-  g_die[1].g_coh[2].u_src.valid_pct = valid_pct;
-  g_die[0].g_coh[0].u_src.data_pct = data_pct;
-  g_die[0].g_coh[1].u_src.data_pct = data_pct;
-  g_die[0].g_coh[2].u_src.data_pct = data_pct;
-  g_die[1].g_coh[0].u_src.data_pct = data_pct;
-  g_die[1].g_coh[1].u_src.data_pct = data_pct;
-  g_die[1].g_coh[2].u_src.data_pct = data_pct;
-  g_die[0].g_coh[0].u_sink.ready_pct = ready_pct;
-  g_die[0].g_coh[1].u_sink.ready_pct = ready_pct;
-  g_die[0].g_coh[2].u_sink.ready_pct = ready_pct;
-  g_die[1].g_coh[0].u_sink.ready_pct = ready_pct;
-  g_die[1].g_coh[1].u_sink.ready_pct = ready_pct;
-  g_die[1].g_coh[2].u_sink.ready_pct = ready_pct;
-endtask
-
-function automatic bit sources_idle();
-  return !g_die[0].s_tvalid && !g_die[1].s_tvalid && g_die[0].u_stream_src.left == 0 &&
-         g_die[1].u_stream_src.left == 0 && !g_die[0].c_tx_valid[0] && !g_die[0].c_tx_valid[1] &&
-         !g_die[0].c_tx_valid[2] && !g_die[1].c_tx_valid[0] && !g_die[1].c_tx_valid[1] &&
-         !g_die[1].c_tx_valid[2];
-endfunction
-
-// stop the sources at packet ends, then wait for every owed transfer
-task automatic drain(input longint unsigned limit);
-  longint unsigned start;
-  traffic(0, 0, 100, 100, 0, 0);
-  start = cycle;
-  while (!(sources_idle() && model.outstanding(1) == 0) && cycle - start < limit) @(posedge clk);
-  if (!sources_idle()) tb_error($sformatf("drain: sources still blocked after %0d cycles", limit));
-  repeat (2000) @(posedge clk);
-  model.final_check();
-endtask
-
-function automatic int unsigned delivered(input int unsigned dir, input int unsigned chan);
-  return model.total(dir, chan, 1);
-endfunction
-
-function automatic int unsigned coh_delivered(input int unsigned dir);
-  return delivered(dir, ChReq) + delivered(dir, ChSnp) + delivered(dir, ChRsp);
-endfunction
-
-function automatic string traffic_figures();
-  return $sformatf("beats A>B=%0d B>A=%0d coh A>B=%0d B>A=%0d lost=%0d aborted=%0d",
-                   delivered(0, ChStream), delivered(1, ChStream), coh_delivered(0), coh_delivered(1),
-                   model.total(0, 0, 2) + model.total(0, 1, 2) + model.total(0, 2, 2) + model.total(0, 3, 2) +
-                   model.total(1, 0, 2) + model.total(1, 1, 2) + model.total(1, 2, 2) + model.total(1, 3, 2),
-                   model.aborted[0] + model.aborted[1]);
-endfunction
-
-function automatic string wire_figures();
-  return $sformatf("flits=%0d payload=%0d idle=%0d control=%0d crc_ok=%0d max_msgs=%0d",
-                   u_mon_ab.flits + u_mon_ba.flits, u_mon_ab.kinds[0] + u_mon_ba.kinds[0],
-                   u_mon_ab.kinds[1] + u_mon_ba.kinds[1], u_mon_ab.kinds[2] + u_mon_ba.kinds[2],
-                   u_mon_ab.crc_good + u_mon_ba.crc_good, u_mon_ab.max_msgs);
-endfunction
-
-// END CHECKS
-// The buffer never overflows and the sideband carries only good messages. Without resets, retrains or
-// sideband loss, no flit fails its CRC, no marker is wrong and no training fails.
-task automatic health_check(input bit clean);
-  logic [31:0] value;
-  logic [31:0] markers;
-  for (int d = 0; d < NumDies; d++) begin
-    reg_read(d, RegErrStatus, value);
-    if (value[1]) tb_error($sformatf("die %s: receive buffer overflow flagged", die_name(d)));
-    reg_read(d, RegCntSbDrop, value);
-    if (value != 0) tb_error($sformatf("die %s: %0d sideband messages dropped on receipt", die_name(d), value));
-    if (clean) begin
-      reg_read(d, RegCntCrc, value);
-      if (value != 0) tb_error($sformatf("die %s: %0d CRC errors on clean lanes", die_name(d), value));
-      reg_read(d, RegCntRetrain, value);
-      if (value != 0) tb_error($sformatf("die %s: %0d retrains on clean lanes", die_name(d), value));
-      reg_read(d, RegCntTrainFail, value);
-      if (value != 0) tb_error($sformatf("die %s: %0d failed trainings on clean lanes", die_name(d), value));
-      markers = 0;
-      for (int p = 0; p < NumLanes; p++) begin
-        reg_read(d, RegCntMarker0 + 12'(4 * p), value);
-        markers += value;
-      end
-      if (markers != 0) tb_error($sformatf("die %s: %0d marker errors on clean lanes", die_name(d), markers));
-    end
-  end
-endtask
-
-// the link-up interrupt of die A, enabled before training
-task automatic irq_check();
-  logic [31:0] value;
-  repeat (4) @(posedge clk);
-  if (g_die[0].irq !== 1'b1) tb_error("die A: irq_o low with link_up pending and enabled");
-  reg_read(DieA, RegIntStatus, value);
-  if (!value[0]) tb_error($sformatf("die A: interrupt status %08h without link_up", value));
-  reg_write(DieA, RegIntEnable, 32'h0);
-  repeat (4) @(posedge clk);
-  if (g_die[0].irq !== 1'b0) tb_error("die A: irq_o high with every interrupt disabled");
-  reg_write(DieA, RegIntStatus, 32'h7F);
-  irq_allowed[DieA] = 0;
-endtask
-
-// TEST BODIES
 bit irq_on_link_up;
 string figures;
 bit test_done;
 longint unsigned linkup_cycles;
 
-task automatic bring_up(input bit allow_reverse, input int unsigned dead_lanes, input bit random_dead,
-                        input width_e max_width);
-  draw_phy(allow_reverse, dead_lanes, random_dead);
-  reset_both(16);
-  if (irq_on_link_up) begin
-    irq_allowed[DieA] = 1;
-    reg_write(DieA, RegIntEnable, 32'h1);
-  end
-  if (max_width != WIDTH_X16) begin
-    reg_write(DieA, RegCtrl, ctrl_value(1'b0, max_width, 1'b0));
-    reg_write(DieA, RegCtrl, ctrl_value(1'b1, max_width, 1'b0));
-  end
-  poll_en = 1;
-  wait_link_up(200000, linkup_cycles);
-endtask
+// Every test and helper is a method of this class. Verilator inlines module-level tasks at each call site,
+// which put all tests into one coroutine of several megabytes, while class methods stay separate C++
+// functions.
+class ag_tb_tests;
 
-// link-up and stream at one width
-task automatic test_link(input width_e max_width, input int unsigned dead_lanes);
-  irq_on_link_up = 1;
-  bring_up(1'b0, dead_lanes, 1'b0, max_width);
-  irq_check();
-  check_link_shape(width_lanes(max_width));
-  traffic(1, 0, 80, 70, 0, 0);
-  repeat (6000) @(posedge clk);
-  drain(20000);
-  if (delivered(0, ChStream) < 500 || delivered(1, ChStream) < 500)
-    tb_error("too few stream beats delivered");
-  health_check(1);
-  figures = $sformatf("linkup=%0d width=x%0d %s %s %s", linkup_cycles, expected_width(width_lanes(max_width)),
-                      phy_figures(), traffic_figures(), wire_figures());
-endtask
+  // REGISTER FIELDS
+  function automatic link_state_e status_state(input logic [3:0] field);
+    return link_state_e'(field);
+  endfunction
 
-// random skew, reversal and dead lanes, stream and coherence
-task automatic test_lanes();
-  bring_up(1'b1, 14, 1'b1, WIDTH_X16);
-  check_link_shape(16);
-  traffic(1, 1, 70, 70, 50, 0);
-  repeat (5000) @(posedge clk);
-  drain(20000);
-  health_check(1);
-  figures = $sformatf("linkup=%0d width=x%0d %s %s %s", linkup_cycles, expected_width(16), phy_figures(),
-                      traffic_figures(), wire_figures());
-endtask
+  function automatic int unsigned status_width(input logic [1:0] field);
+    return width_lanes(width_e'(field));
+  endfunction
 
-// one noisy lane in the pattern test must be mapped out
-task automatic test_pattern_error();
-  int unsigned lane;
-  draw_phy(1'b1, 0, 1'b0);
-  lane = $urandom % NumLanes;
-  for (int d = 0; d < NumDirs; d++) u_phy.error_ppm[d][lane] = 50000;
-  dead_mask[lane] = 1'b1;
-  reset_both(16);
-  poll_en = 1;
-  wait_link_up(200000, linkup_cycles);
-  check_link_shape(16);
-  traffic(1, 1, 70, 70, 50, 0);
-  repeat (4000) @(posedge clk);
-  drain(20000);
-  health_check(1);
-  figures = $sformatf("linkup=%0d noisy_lane=%0d bit_errors=%0d %s %s %s", linkup_cycles, lane,
-                      u_phy.bit_errors[0] + u_phy.bit_errors[1], phy_figures(), traffic_figures(), wire_figures());
-endtask
+  function automatic logic [31:0] ctrl_value(input bit link_en, input width_e max_width, input bit retrain);
+    logic [31:0] value;
+    value = CtrlEnables;
+    value[CtrlLinkEn] = link_en;
+    value[CtrlMaxWidthLsb+:2] = max_width;
+    value[CtrlRetrain] = retrain;
+    return value;
+  endfunction
 
-// one-slot coherence messages back to back
-task automatic test_small_messages(input width_e max_width, input bit measure_rate);
-  int unsigned cap;
-  int unsigned start_msgs;
-  longint unsigned start;
-  int unsigned window;
-  real rate;
-  real target;
-  cap = int'(width_msg_cap(max_width));
-  window = 8000;
-  bring_up(1'b0, 0, 1'b0, max_width);
-  check_link_shape(width_lanes(max_width));
-  traffic(0, 1, 100, measure_rate ? 100 : 90, 0, 0);
-  repeat (1000) @(posedge clk);
-  start = cycle;
-  start_msgs = coh_delivered(0);
-  repeat (window) @(posedge clk);
-  rate = real'(coh_delivered(0) - start_msgs) / real'(cycle - start);
-  target = real'(cap) / real'(width_cycles(max_width));
-  figures = $sformatf("width=x%0d rate=%.3f/cycle table=%.3f full_flits=%0d longest_run=%0d msgs_per_flit=%s %s %s",
-                      width_lanes(max_width), rate, target, u_mon_ab.full_flits, u_mon_ab.max_full_run,
-                      histogram(), traffic_figures(), wire_figures());
-  drain(20000);
-  if (u_mon_ab.max_msgs != cap || u_mon_ab.full_flits == 0 || u_mon_ab.max_full_run < 2)
-    tb_error($sformatf("wire A>B: at most %0d messages per flit, %0d full flits, longest run %0d, cap %0d",
-                       u_mon_ab.max_msgs, u_mon_ab.full_flits, u_mon_ab.max_full_run, cap));
-  if (measure_rate && rate < 0.95 * target)
-    tb_error($sformatf("one-slot rate %.3f per cycle, table %.3f", rate, target));
-  health_check(1);
-endtask
+  // REGISTER ACCESS
+  task automatic reg_write(input int unsigned die, input logic [11:0] addr, input logic [31:0] data);
+    if (die == DieA) g_die[0].u_apb.write(addr, data);
+    else g_die[1].u_apb.write(addr, data);
+  endtask
 
-function automatic string histogram();
-  string text;
-  text = "";
-  for (int i = 0; i <= 15; i++)
-    if (u_mon_ab.msgs_per_flit[i] != 0) text = {text, $sformatf("%0d:%0d,", i, u_mon_ab.msgs_per_flit[i])};
-  return text;
-endfunction
+  task automatic reg_read(input int unsigned die, input logic [11:0] addr, output logic [31:0] data);
+    if (die == DieA) g_die[0].u_apb.read(addr, data);
+    else g_die[1].u_apb.read(addr, data);
+  endtask
 
-// stream goodput at x16
-task automatic test_goodput();
-  int unsigned start_beats;
-  longint unsigned start;
-  real rate;
-  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
-  check_link_shape(16);
-  traffic(1, 0, 100, 100, 0, 1);
-  repeat (1000) @(posedge clk);
-  start = cycle;
-  start_beats = delivered(0, ChStream);
-  repeat (8000) @(posedge clk);
-  rate = real'(delivered(0, ChStream) - start_beats) / real'(cycle - start);
-  figures = $sformatf("goodput=%.3f beats/cycle (%.2f Gb/s) table=0.750 (122.88 Gb/s) %s", rate,
-                      rate * 512.0 * 0.32, traffic_figures());
-  drain(20000);
-  if (rate < 0.95 * 0.75) tb_error($sformatf("stream goodput %.3f beats per cycle, table 0.750", rate));
-  health_check(1);
-endtask
+  task automatic reg_access(input int unsigned die, input logic write, input logic [11:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output int unsigned waits);
+    logic slverr;
+    if (die == DieA) g_die[0].u_apb.access(write, addr, wdata, rdata, slverr, waits);
+    else g_die[1].u_apb.access(write, addr, wdata, rdata, slverr, waits);
+    if (slverr) tb_error($sformatf("APB %s: PSLVERR at address %03h", die_name(die), addr));
+  endtask
 
-// reset of one die under traffic
-task automatic test_die_reset(input int unsigned die);
-  int unsigned peer;
-  int unsigned baseline[NumDirs];
-  logic [31:0] aborted[NumDies];
-  logic [31:0] dropped[NumDies];
-  logic [31:0] coh_lost[NumDies];
-  longint unsigned relink;
-  peer = 1 - die;
-  bring_up(1'b1, 2, 1'b1, WIDTH_X16);
-  traffic(1, 1, 80, 70, 50, 0);
-  repeat (3000 + $urandom % 500) @(posedge clk);
-  reset_die(die, 20 + $urandom % 20);
-  wait_link_down(peer, 20000);
-  wait_link_up(200000, relink);
-  for (int d = 0; d < NumDirs; d++) baseline[d] = delivered(d, ChStream) + coh_delivered(d);
-  repeat (4000) @(posedge clk);
-  drain(20000);
-  for (int d = 0; d < NumDirs; d++)
-    if (delivered(d, ChStream) + coh_delivered(d) < baseline[d] + 500)
-      tb_error($sformatf("%s: traffic did not resume after the cold link-up", dir_name(d)));
-  if (u_mon_ab.first_seq != 0 || u_mon_ba.first_seq != 0)
-    tb_error($sformatf("first payload sequence after the cold link-up A>B %0d, B>A %0d, expected 0",
-                       u_mon_ab.first_seq, u_mon_ba.first_seq));
-  for (int d = 0; d < NumDies; d++) begin
-    reg_read(d, RegCntAborted, aborted[d]);
-    reg_read(d, RegCntDropped, dropped[d]);
-    reg_read(d, RegCntCohLost, coh_lost[d]);
-    if (aborted[d] != model.aborted[1-d])
-      tb_error($sformatf("die %s: aborted counter %0d, %0d abort beats seen on its m_axis", die_name(d),
-                         aborted[d], model.aborted[1-d]));
-  end
-  health_check(0);
-  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d %s %s", die_name(die), relink,
-                      dropped[0], dropped[1], coh_lost[0], coh_lost[1], traffic_figures(), phy_figures());
-endtask
+  function automatic bit apb_busy(input int unsigned die);
+    return (die == DieA) ? g_die[0].u_apb.busy : g_die[1].u_apb.busy;
+  endfunction
 
-// Warm retrain on register request. Payload flits in flight when the link drops are lost until replay
-// exists; everything else is delivered once and in order, and sequence numbers run on.
-task automatic test_retrain();
-  int unsigned sessions;
-  logic [31:0] value;
-  longint unsigned relink;
-  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
-  traffic(1, 1, 80, 70, 50, 0);
-  repeat (3000) @(posedge clk);
-  sessions = u_mon_ab.sessions;
-  model.warm_retrain(cycle);
-  reg_write(DieA, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b1));
-  wait_link_down(DieA, 20000);
-  wait_link_up(200000, relink);
-  repeat (4000) @(posedge clk);
-  drain(20000);
-  reg_read(DieA, RegCntRetrain, value);
-  if (value == 0) tb_error("retrain counter of die A is zero");
-  if (u_mon_ab.sessions == sessions) tb_error("wire A>B: no new flit-mode start after the retrain");
-  // a flit cut at the exit may have taken the next sequence number with it
-  if (u_mon_ab.prev_next_seq >= 0 && u_mon_ab.first_seq != u_mon_ab.prev_next_seq &&
-      !(u_mon_ab.prev_exit_cut && u_mon_ab.first_seq == (u_mon_ab.prev_next_seq + 1) % 256))
-    tb_error($sformatf("wire A>B: first payload sequence %0d after a warm retrain, %0d was next before it%s",
-                       u_mon_ab.first_seq, u_mon_ab.prev_next_seq,
-                       u_mon_ab.prev_exit_cut ? " and one flit was cut" : ""));
-  health_check(0);
-  figures = $sformatf("relink=%0d retrains=%0d first_seq_after=%0d next_before=%0d cut_at_exit=%0b %s %s", relink,
-                      value, u_mon_ab.first_seq, u_mon_ab.prev_next_seq, u_mon_ab.prev_exit_cut, traffic_figures(),
-                      wire_figures());
-endtask
+  function automatic string die_name(input int unsigned die);
+    return (die == DieA) ? "A" : "B";
+  endfunction
 
-// sideband loss during training
-task automatic test_sideband_loss();
-  logic [31:0] fails;
-  draw_phy(1'b0, 0, 1'b0);
-  for (int d = 0; d < NumDirs; d++) u_phy.sb_drop_ppm[d] = 300000;
-  reset_both(16);
-  poll_en = 1;
-  wait_link_up(400000, linkup_cycles);
-  for (int d = 0; d < NumDirs; d++) u_phy.sb_drop_ppm[d] = 0;
-  traffic(1, 1, 80, 70, 50, 0);
-  repeat (4000) @(posedge clk);
-  drain(20000);
-  reg_read(DieA, RegCntTrainFail, fails);
-  health_check(0);
-  figures = $sformatf("linkup=%0d sb_sent=%0d sb_dropped=%0d train_fails_A=%0d %s", linkup_cycles,
-                      u_phy.sb_sent[0] + u_phy.sb_sent[1], u_phy.sb_dropped[0] + u_phy.sb_dropped[1], fails,
-                      traffic_figures());
-endtask
+  // STATUS POLLING
+  task automatic status_poller();
+    logic [31:0] value;
+    forever begin
+      for (int unsigned die = 0; die < NumDies; die++) begin
+        if (poll_en && !poll_hold[die] && rst_n[die]) begin
+          reg_read(die, RegStatus, value);
+          if (!poll_hold[die] && rst_n[die]) begin
+            if (verbose && value[7:0] != status_value[die][7:0])
+              $display("cycle %0d: die %s status %08h state %0d", cycle, die_name(die), value, status_state(value[StatusStateLsb+:4]));
+            status_value[die] = value;
+            status_fresh[die] = 1;
+            if (status_state(value[StatusStateLsb+:4]) != LS_UP) begin
+              model.link_down_seen(die, cycle);
+              was_up[die] = 0;
+            end else if (!was_up[die]) begin
+              was_up[die] = 1;
+              ups_seen[die]++;
+            end
+          end
+        end
+      end
+      repeat (4) @(posedge clk);
+    end
+  endtask
 
-// lost link-up messages at the cold link-up after a reset of die B
-task automatic test_linkup_loss();
-  logic [31:0] fails_a;
-  logic [31:0] fails_b;
-  longint unsigned relink;
-  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
-  traffic(1, 1, 80, 70, 50, 0);
-  repeat (2000) @(posedge clk);
-  u_phy.sb_drop_op[0] = SB_LINKUP;
-  u_phy.sb_drop_left[0] = -1;
-  reset_die(DieB, 20);
-  wait_link_down(DieA, 20000);
-  // drop die A's link-up messages until a training step has failed
-  fails_a = 0;
-  fails_b = 0;
-  while (fails_a == 0 && fails_b == 0) begin
-    repeat (200) @(posedge clk);
-    reg_read(DieA, RegCntTrainFail, fails_a);
-    reg_read(DieB, RegCntTrainFail, fails_b);
-  end
-  u_phy.sb_drop_left[0] = 0;
-  wait_link_up(400000, relink);
-  repeat (4000) @(posedge clk);
-  drain(20000);
-  if (u_mon_ab.first_seq != 0 || u_mon_ba.first_seq != 0)
-    tb_error($sformatf("first payload sequence after the link-up A>B %0d, B>A %0d, both must start cold at 0",
-                       u_mon_ab.first_seq, u_mon_ba.first_seq));
-  health_check(0);
-  figures = $sformatf("relink=%0d linkup_msgs_dropped=%0d train_fails A=%0d B=%0d %s", relink,
-                      u_phy.sb_dropped_op[0][SB_LINKUP], fails_a, fails_b, traffic_figures());
-endtask
+  function automatic bit link_up(input int unsigned die);
+    return rst_n[die] && status_fresh[die] && status_state(status_value[die][StatusStateLsb+:4]) == LS_UP;
+  endfunction
 
-// A stalled response port stops only itself: request and snoop keep at least half the pace they had
-// before the stall, when they shared the flits with the response class.
-task automatic test_coh_stall();
-  int unsigned start[NumChans];
-  int unsigned ahead[NumChans];
-  int unsigned stalled[NumChans];
-  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
-  traffic(0, 1, 100, 100, 30, 0);
-  repeat (1000) @(posedge clk);
-  for (int c = 0; c < NumChans; c++) start[c] = delivered(0, c);
-  repeat (4000) @(posedge clk);
-  for (int c = 0; c < NumChans; c++) ahead[c] = delivered(0, c) - start[c];
-  g_die[1].g_coh[2].u_sink.ready_pct = 0;
-  repeat (1000) @(posedge clk);
-  for (int c = 0; c < NumChans; c++) start[c] = delivered(0, c);
-  repeat (4000) @(posedge clk);
-  for (int c = 0; c < NumChans; c++) stalled[c] = delivered(0, c) - start[c];
-  figures = $sformatf("per 4000 cycles before/during stall: req=%0d/%0d snp=%0d/%0d rsp=%0d/%0d %s", ahead[ChReq],
-                      stalled[ChReq], ahead[ChSnp], stalled[ChSnp], ahead[ChRsp], stalled[ChRsp], traffic_figures());
-  if (stalled[ChRsp] != 0)
-    tb_error($sformatf("A>B coh_rsp delivered %0d messages with its ready held low", stalled[ChRsp]));
-  if (2 * stalled[ChReq] < ahead[ChReq] || 2 * stalled[ChSnp] < ahead[ChSnp])
-    tb_error($sformatf({"A>B request and snoop moved %0d and %0d messages in 4000 cycles behind a stalled ",
-                        "response port, %0d and %0d before the stall"}, stalled[ChReq], stalled[ChSnp], ahead[ChReq],
-                       ahead[ChSnp]));
-  g_die[1].g_coh[2].u_sink.ready_pct = 100;
-  drain(20000);
-  health_check(1);
-endtask
+  task automatic wait_link_up(input longint unsigned limit, output longint unsigned took);
+    longint unsigned start;
+    start = cycle;
+    for (int d = 0; d < NumDies; d++) status_fresh[d] = 0;
+    while (!(link_up(DieA) && link_up(DieB)) && cycle - start < limit) @(posedge clk);
+    took = cycle - start;
+    if (!(link_up(DieA) && link_up(DieB)))
+      tb_error($sformatf("link not up after %0d cycles (state A %0d, B %0d)", limit,
+                         status_state(status_value[DieA][StatusStateLsb+:4]), status_state(status_value[DieB][StatusStateLsb+:4])));
+  endtask
 
-// DISPATCH
-task automatic run_test(input string name);
-  test_done = 0;
-  irq_on_link_up = 0;
-  figures = "";
-  rtt[0] = '0;
-  rtt[1] = '0;
-  poll_en = 0;
-  for (int d = 0; d < NumDies; d++) begin
-    poll_hold[d] = 0;
-    status_value[d] = '0;
-    status_fresh[d] = 0;
-    ups_seen[d] = 0;
-    was_up[d] = 0;
-  end
-  if (ag_tb_crc32({FlitW{1'b0}} | 2048'h39_3837_3635_3433_3231, 0, 9) != 32'hCBF4_3926)
-    tb_error("zlib crc32 over DPI-C does not give the check value of \"123456789\"");
-  fork
-    status_poller();
-  join_none
-  case (name)
-    "link_x16":        test_link(WIDTH_X16, 0);
-    "link_x8":         test_link(WIDTH_X8, 0);
-    "link_x4":         test_link(WIDTH_X16, 12);
-    "lanes":           test_lanes();
-    "pattern_error":   test_pattern_error();
-    "msgmax_x16":      test_small_messages(WIDTH_X16, 0);
-    "msgmax_x8":       test_small_messages(WIDTH_X8, 0);
-    "msgmax_x4":       test_small_messages(WIDTH_X4, 0);
-    "rate_x16":        test_small_messages(WIDTH_X16, 1);
-    "rate_x8":         test_small_messages(WIDTH_X8, 1);
-    "rate_x4":         test_small_messages(WIDTH_X4, 1);
-    "goodput_x16":     test_goodput();
-    "reset_a":         test_die_reset(DieA);
-    "reset_b":         test_die_reset(DieB);
-    "retrain":         test_retrain();
-    "sideband_loss":   test_sideband_loss();
-    "linkup_loss":     test_linkup_loss();
-    "coh_stall":       test_coh_stall();
-    default:           tb_error($sformatf("no test named %s", name));
-  endcase
-  test_done = 1;
-endtask
+  task automatic wait_link_down(input int unsigned die, input longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    status_fresh[die] = 0;
+    while ((!status_fresh[die] || link_up(die)) && cycle - start < limit) @(posedge clk);
+    if (link_up(die)) tb_error($sformatf("die %s link still up %0d cycles after the event", die_name(die), limit));
+  endtask
+
+  // RESETS
+  task automatic reset_both(input int unsigned cycles);
+    for (int d = 0; d < NumDies; d++) rst_n[d] = 1'b0;
+    repeat (cycles) @(posedge clk);
+    for (int d = 0; d < NumDies; d++) begin
+      rst_n[d] <= 1'b1;
+      reset_release[d] = cycle + 1;
+    end
+    fork
+      first_access_check(DieA);
+      first_access_check(DieB);
+    join
+  endtask
+
+  // An access started with the release of rst_ni waits out the synchronizer: PREADY is low at the first three
+  // rising edges and the transfer completes at the fourth with reset values.
+  task automatic first_access_check(input int unsigned die);
+    logic [31:0] value;
+    int unsigned waits;
+    reg_access(die, 1'b0, RegCtrl, 32'h0, value, waits);
+    if (value !== CtrlReset || waits != 2)
+      tb_error($sformatf("die %s: first read after reset gives control %08h after %0d wait states, expected %08h after 2",
+                         die_name(die), value, waits, CtrlReset));
+    reg_access(die, 1'b0, RegId, 32'h0, value, waits);
+    if (value !== IdValue || waits != 0)
+      tb_error($sformatf("die %s: identity reads %08h after %0d wait states, expected %08h at once", die_name(die),
+                         value, waits, IdValue));
+  endtask
+
+  task automatic reset_die(input int unsigned die, input int unsigned cycles);
+    poll_hold[die] = 1;
+    while (apb_busy(die)) @(posedge clk);
+    @(posedge clk);
+    rst_n[die] <= 1'b0;
+    @(negedge clk);
+    model.die_reset(die, cycle);
+    status_fresh[die] = 0;
+    was_up[die] = 0;
+    repeat (cycles) @(posedge clk);
+    rst_n[die] <= 1'b1;
+    reset_release[die] = cycle + 1;
+    first_access_check(die);
+    poll_hold[die] = 0;
+  endtask
+
+  // PHY DRAWS
+  task automatic draw_phy(input bit allow_reverse, input int unsigned dead_lanes, input bit random_dead);
+    int unsigned lane;
+    wire_delay = 2 + $urandom % 39;
+    reversed = allow_reverse ? 1'($urandom) : 1'b0;
+    dead_count = random_dead ? $urandom % (dead_lanes + 1) : dead_lanes;
+    dead_mask = '0;
+    while ($countones(dead_mask) < dead_count) begin
+      lane = $urandom % NumLanes;
+      dead_mask[lane] = 1'b1;
+    end
+    for (int d = 0; d < NumDirs; d++) begin
+      u_phy.wire_delay[d] = wire_delay;
+      u_phy.reverse[d] = reversed;
+      u_phy.sb_delay[d] = 8 + $urandom % 33;
+      for (int p = 0; p < NumLanes; p++) begin
+        u_phy.skew[d][p] = $urandom % 97;
+        u_phy.dead[d][p] = dead_mask[p];
+      end
+    end
+  endtask
+
+  function automatic string phy_figures();
+    int unsigned max_skew;
+    max_skew = 0;
+    for (int p = 0; p < NumLanes; p++) if (u_phy.skew[0][p] > max_skew) max_skew = u_phy.skew[0][p];
+    return $sformatf("delay=%0d max_skew=%0dUI reversed=%0b dead=%05h%s", wire_delay + 1, max_skew, reversed, dead_mask,
+                     (rtt[0] == '0) ? "" : $sformatf(" rtt=%0d one_way=%0d", rtt[0][15:0], rtt[0][31:16]));
+  endfunction
+
+  // expected width and lanes from the dead lanes and the maximum widths
+  function automatic int unsigned expected_width(input int unsigned max_lanes);
+    int unsigned good;
+    good = NumLanes - $countones(dead_mask);
+    if (good >= 16 && max_lanes >= 16) return 16;
+    if (good >= 8 && max_lanes >= 8) return 8;
+    if (good >= 4) return 4;
+    return 0;
+  endfunction
+
+  function automatic logic [NumLanes-1:0] expected_lanes(input int unsigned width);
+    logic [NumLanes-1:0] lanes;
+    int unsigned taken;
+    lanes = '0;
+    taken = 0;
+    for (int p = 0; p < NumLanes; p++)
+      if (!dead_mask[p] && taken < width) begin
+        lanes[p] = 1'b1;
+        taken++;
+      end
+    return lanes;
+  endfunction
+
+  // width and lane map against the dead lanes, from the status registers and the wire
+  task automatic check_link_shape(input int unsigned max_lanes);
+    int unsigned width;
+    logic [NumLanes-1:0] lanes;
+    logic [NumLanes-1:0] rx_lanes;  // receiver numbering
+    logic [31:0] value;
+    int lane_rtt;
+    width = expected_width(max_lanes);
+    lanes = expected_lanes(width);
+    for (int p = 0; p < NumLanes; p++) rx_lanes[p] = reversed ? lanes[NumLanes-1-p] : lanes[p];
+    for (int d = 0; d < NumDies; d++) begin
+      reg_read(d, RegStatus, value);
+      if (status_width(value[StatusWidthLsb+:2]) != width)
+        tb_error($sformatf("die %s: status width x%0d, expected x%0d", die_name(d), status_width(value[StatusWidthLsb+:2]), width));
+      if (value[StatusReversed] !== reversed)
+        tb_error($sformatf("die %s: status reversed %0b, expected %0b", die_name(d), value[StatusReversed],
+                           reversed));
+      reg_read(d, RegLaneTx, value);
+      if (value[NumLanes-1:0] !== lanes)
+        tb_error($sformatf("die %s: transmit lanes %05h, expected %05h", die_name(d), value[NumLanes-1:0], lanes));
+      reg_read(d, RegLaneRx, value);
+      if (value[NumLanes-1:0] !== rx_lanes)
+        tb_error($sformatf("die %s: receive lanes %05h, expected %05h", die_name(d), value[NumLanes-1:0],
+                           rx_lanes));
+    end
+    // flit round trip is the lane round trip plus two flit times and CRC checks, D is half the lane round trip
+    for (int d = 0; d < NumDies; d++) begin
+      reg_read(d, RegRtt, value);
+      rtt[d] = value;
+      lane_rtt = int'(value[15:0]) - 2 * (64 / int'(width) + 2);
+      if (lane_rtt / 2 != int'(value[31:16]) || int'(value[31:16]) < int'(wire_delay) + 1)
+        tb_error($sformatf("die %s: round trip %0d and one-way delay %0d do not fit x%0d and a wire delay of %0d",
+                           die_name(d), value[15:0], value[31:16], width, wire_delay + 1));
+    end
+    repeat (2 * AmIntervalDefault) begin
+      if (u_mon_ab.mode == 3 && u_mon_ba.mode == 3) break;
+      @(posedge clk);
+    end
+    if (u_mon_ab.session_width != width || u_mon_ab.session_lanes != lanes)
+      tb_error($sformatf("wire A>B: x%0d on lanes %05h, expected x%0d on %05h", u_mon_ab.session_width,
+                         u_mon_ab.session_lanes, width, lanes));
+    if (u_mon_ba.session_width != width || u_mon_ba.session_lanes != lanes)
+      tb_error($sformatf("wire B>A: x%0d on lanes %05h, expected x%0d on %05h", u_mon_ba.session_width,
+                         u_mon_ba.session_lanes, width, lanes));
+  endtask
+
+
+  // TRAFFIC
+  task automatic traffic(input bit stream, input bit coh, input int unsigned valid_pct,
+                         input int unsigned ready_pct, input int unsigned data_pct, input bit full_keep);
+    g_die[0].u_stream_src.enable = stream;
+    g_die[1].u_stream_src.enable = stream;
+    g_die[0].u_stream_src.valid_pct = valid_pct;
+    g_die[1].u_stream_src.valid_pct = valid_pct;
+    g_die[0].u_stream_src.full_keep = full_keep;
+    g_die[1].u_stream_src.full_keep = full_keep;
+    g_die[0].u_stream_sink.ready_pct = ready_pct;
+    g_die[1].u_stream_sink.ready_pct = ready_pct;
+    g_die[0].g_coh[0].u_src.enable = coh;
+    g_die[0].g_coh[1].u_src.enable = coh;
+    g_die[0].g_coh[2].u_src.enable = coh;
+    g_die[1].g_coh[0].u_src.enable = coh;
+    g_die[1].g_coh[1].u_src.enable = coh;
+    g_die[1].g_coh[2].u_src.enable = coh;
+    g_die[0].g_coh[0].u_src.valid_pct = valid_pct;
+    g_die[0].g_coh[1].u_src.valid_pct = valid_pct;
+    g_die[0].g_coh[2].u_src.valid_pct = valid_pct;
+    g_die[1].g_coh[0].u_src.valid_pct = valid_pct;
+    g_die[1].g_coh[1].u_src.valid_pct = valid_pct;
+    g_die[1].g_coh[2].u_src.valid_pct = valid_pct;
+    g_die[0].g_coh[0].u_src.data_pct = data_pct;
+    g_die[0].g_coh[1].u_src.data_pct = data_pct;
+    g_die[0].g_coh[2].u_src.data_pct = data_pct;
+    g_die[1].g_coh[0].u_src.data_pct = data_pct;
+    g_die[1].g_coh[1].u_src.data_pct = data_pct;
+    g_die[1].g_coh[2].u_src.data_pct = data_pct;
+    g_die[0].g_coh[0].u_sink.ready_pct = ready_pct;
+    g_die[0].g_coh[1].u_sink.ready_pct = ready_pct;
+    g_die[0].g_coh[2].u_sink.ready_pct = ready_pct;
+    g_die[1].g_coh[0].u_sink.ready_pct = ready_pct;
+    g_die[1].g_coh[1].u_sink.ready_pct = ready_pct;
+    g_die[1].g_coh[2].u_sink.ready_pct = ready_pct;
+  endtask
+
+  function automatic bit sources_idle();
+    return !g_die[0].s_tvalid && !g_die[1].s_tvalid && g_die[0].u_stream_src.left == 0 &&
+           g_die[1].u_stream_src.left == 0 && !g_die[0].c_tx_valid[0] && !g_die[0].c_tx_valid[1] &&
+           !g_die[0].c_tx_valid[2] && !g_die[1].c_tx_valid[0] && !g_die[1].c_tx_valid[1] &&
+           !g_die[1].c_tx_valid[2];
+  endfunction
+
+  // stop the sources at packet ends, then wait for every owed transfer
+  task automatic drain(input longint unsigned limit);
+    longint unsigned start;
+    traffic(0, 0, 100, 100, 0, 0);
+    start = cycle;
+    while (!(sources_idle() && model.outstanding(1) == 0) && cycle - start < limit) @(posedge clk);
+    if (!sources_idle()) tb_error($sformatf("drain: sources still blocked after %0d cycles", limit));
+    repeat (2000) @(posedge clk);
+    model.final_check();
+  endtask
+
+  function automatic int unsigned delivered(input int unsigned dir, input int unsigned chan);
+    return model.total(dir, chan, 1);
+  endfunction
+
+  function automatic int unsigned coh_delivered(input int unsigned dir);
+    return delivered(dir, ChReq) + delivered(dir, ChSnp) + delivered(dir, ChRsp);
+  endfunction
+
+  function automatic string traffic_figures();
+    return $sformatf("beats A>B=%0d B>A=%0d coh A>B=%0d B>A=%0d lost=%0d aborted=%0d",
+                     delivered(0, ChStream), delivered(1, ChStream), coh_delivered(0), coh_delivered(1),
+                     model.total(0, 0, 2) + model.total(0, 1, 2) + model.total(0, 2, 2) + model.total(0, 3, 2) +
+                     model.total(1, 0, 2) + model.total(1, 1, 2) + model.total(1, 2, 2) + model.total(1, 3, 2),
+                     model.aborted[0] + model.aborted[1]);
+  endfunction
+
+  function automatic string wire_figures();
+    return $sformatf("flits=%0d payload=%0d idle=%0d control=%0d crc_ok=%0d max_msgs=%0d",
+                     u_mon_ab.flits + u_mon_ba.flits, u_mon_ab.kinds[0] + u_mon_ba.kinds[0],
+                     u_mon_ab.kinds[1] + u_mon_ba.kinds[1], u_mon_ab.kinds[2] + u_mon_ba.kinds[2],
+                     u_mon_ab.crc_good + u_mon_ba.crc_good, u_mon_ab.max_msgs);
+  endfunction
+
+  // END CHECKS
+  // The buffer never overflows and the sideband carries only good messages. Without resets, retrains or
+  // sideband loss, no flit fails its CRC, no marker is wrong and no training fails.
+  task automatic health_check(input bit clean);
+    logic [31:0] value;
+    logic [31:0] markers;
+    for (int d = 0; d < NumDies; d++) begin
+      reg_read(d, RegErrStatus, value);
+      if (value[1]) tb_error($sformatf("die %s: receive buffer overflow flagged", die_name(d)));
+      reg_read(d, RegCntSbDrop, value);
+      if (value != 0) tb_error($sformatf("die %s: %0d sideband messages dropped on receipt", die_name(d), value));
+      if (clean) begin
+        reg_read(d, RegCntCrc, value);
+        if (value != 0) tb_error($sformatf("die %s: %0d CRC errors on clean lanes", die_name(d), value));
+        reg_read(d, RegCntRetrain, value);
+        if (value != 0) tb_error($sformatf("die %s: %0d retrains on clean lanes", die_name(d), value));
+        reg_read(d, RegCntTrainFail, value);
+        if (value != 0) tb_error($sformatf("die %s: %0d failed trainings on clean lanes", die_name(d), value));
+        markers = 0;
+        for (int p = 0; p < NumLanes; p++) begin
+          reg_read(d, RegCntMarker0 + 12'(4 * p), value);
+          markers += value;
+        end
+        if (markers != 0) tb_error($sformatf("die %s: %0d marker errors on clean lanes", die_name(d), markers));
+      end
+    end
+  endtask
+
+  // the link-up interrupt of die A, enabled before training
+  task automatic irq_check();
+    logic [31:0] value;
+    repeat (4) @(posedge clk);
+    if (g_die[0].irq !== 1'b1) tb_error("die A: irq_o low with link_up pending and enabled");
+    reg_read(DieA, RegIntStatus, value);
+    if (!value[0]) tb_error($sformatf("die A: interrupt status %08h without link_up", value));
+    reg_write(DieA, RegIntEnable, 32'h0);
+    repeat (4) @(posedge clk);
+    if (g_die[0].irq !== 1'b0) tb_error("die A: irq_o high with every interrupt disabled");
+    reg_write(DieA, RegIntStatus, 32'h7F);
+    irq_allowed[DieA] = 0;
+  endtask
+
+  // BRING-UP
+  task automatic bring_up(input bit allow_reverse, input int unsigned dead_lanes, input bit random_dead,
+                          input width_e max_width);
+    draw_phy(allow_reverse, dead_lanes, random_dead);
+    reset_both(16);
+    if (irq_on_link_up) begin
+      irq_allowed[DieA] = 1;
+      reg_write(DieA, RegIntEnable, 32'h1);
+    end
+    if (max_width != WIDTH_X16) begin
+      reg_write(DieA, RegCtrl, ctrl_value(1'b0, max_width, 1'b0));
+      reg_write(DieA, RegCtrl, ctrl_value(1'b1, max_width, 1'b0));
+    end
+    poll_en = 1;
+    wait_link_up(200000, linkup_cycles);
+  endtask
+
+  // TESTS
+  `include "tests/ag_tb_test_link.svh"
+  `include "tests/ag_tb_test_rate.svh"
+  `include "tests/ag_tb_test_reset.svh"
+
+  // replay
+
+  // AXI bridge
+
+  // receive buffer
+
+  // DISPATCH
+  task automatic run_test(input string name);
+    test_done = 0;
+    irq_on_link_up = 0;
+    figures = "";
+    rtt[0] = '0;
+    rtt[1] = '0;
+    poll_en = 0;
+    for (int d = 0; d < NumDies; d++) begin
+      poll_hold[d] = 0;
+      status_value[d] = '0;
+      status_fresh[d] = 0;
+      ups_seen[d] = 0;
+      was_up[d] = 0;
+    end
+    if (ag_tb_crc32({FlitW{1'b0}} | 2048'h39_3837_3635_3433_3231, 0, 9) != 32'hCBF4_3926)
+      tb_error("zlib crc32 over DPI-C does not give the check value of \"123456789\"");
+    fork
+      status_poller();
+    join_none
+    case (name)
+      // link and lanes
+      "link_x16":        test_link(WIDTH_X16, 0);
+      "link_x8":         test_link(WIDTH_X8, 0);
+      "link_x4":         test_link(WIDTH_X16, 12);
+      "lanes":           test_lanes();
+      "pattern_error":   test_pattern_error();
+
+      // message rate and goodput
+      "msgmax_x16":      test_small_messages(WIDTH_X16, 0);
+      "msgmax_x8":       test_small_messages(WIDTH_X8, 0);
+      "msgmax_x4":       test_small_messages(WIDTH_X4, 0);
+      "rate_x16":        test_small_messages(WIDTH_X16, 1);
+      "rate_x8":         test_small_messages(WIDTH_X8, 1);
+      "rate_x4":         test_small_messages(WIDTH_X4, 1);
+      "goodput_x16":     test_goodput();
+      "coh_stall":       test_coh_stall();
+
+      // resets, retrain and sideband loss
+      "reset_a":         test_die_reset(DieA);
+      "reset_b":         test_die_reset(DieB);
+      "retrain":         test_retrain();
+      "sideband_loss":   test_sideband_loss();
+      "linkup_loss":     test_linkup_loss();
+
+      // replay
+
+      // AXI bridge
+
+      // receive buffer
+
+      default:           tb_error($sformatf("no test named %s", name));
+    endcase
+    test_done = 1;
+  endtask
+
+endclass
 
 task automatic watchdog();
   while (cycle < watchdog_limit && (tb_errors == 0 || keep_going)) @(posedge clk);

@@ -426,6 +426,8 @@ module ag_tb_top;
 
   `include "ag_tb_tests.svh"
 
+  ag_tb_tests tests;
+
   initial begin
     // power-on reset
     for (int d = 0; d < NumDies; d++) begin
@@ -448,8 +450,9 @@ module ag_tb_top;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 400000;
     verbose = $test$plusargs("verbose");
     keep_going = $test$plusargs("keep_going");
+    tests = new();
     fork
-      run_test(test_name);
+      tests.run_test(test_name);
       watchdog();
     join_any
     finish_test();

@@ -11,25 +11,38 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_coh_src.sv \
            $(TB_DIR)/ag_tb_coh_sink.sv \
            $(TB_DIR)/ag_tb_top.sv
-TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
+TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
 
-# test name and fixed seed
-TB_TESTS := link_x16:1 link_x8:2 link_x4:3 \
-            lanes:11 lanes:12 lanes:13 lanes:14 lanes:15 lanes:16 \
-            pattern_error:21 \
-            msgmax_x16:31 msgmax_x8:32 msgmax_x4:33 \
-            rate_x16:41 rate_x8:42 rate_x4:43 \
-            goodput_x16:51 \
-            reset_a:61 reset_b:62 \
-            retrain:71 \
-            sideband_loss:81 \
-            linkup_loss:91 \
-            coh_stall:101
+# test name and fixed seed, one line per test or group
+# link and lanes
+TB_TESTS := link_x16:1 link_x8:2 link_x4:3
+TB_TESTS += lanes:11 lanes:12 lanes:13 lanes:14 lanes:15 lanes:16
+TB_TESTS += pattern_error:21
+
+# message rate and goodput
+TB_TESTS += msgmax_x16:31 msgmax_x8:32 msgmax_x4:33
+TB_TESTS += rate_x16:41 rate_x8:42 rate_x4:43
+TB_TESTS += goodput_x16:51
+TB_TESTS += coh_stall:101
+
+# resets, retrain and sideband loss
+TB_TESTS += reset_a:61 reset_b:62
+TB_TESTS += retrain:71
+TB_TESTS += sideband_loss:81
+TB_TESTS += linkup_loss:91
+
+# replay
+
+# AXI bridge
+
+# receive buffer
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := rate_x4:43 coh_stall:101
+TB_KNOWN_FAIL := rate_x4:43
+TB_KNOWN_FAIL += coh_stall:101
 
 # Testbench lint waivers are in tb.vlt, each with its reason
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
