@@ -413,6 +413,7 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_link.svh"
   `include "tests/ag_tb_test_rate.svh"
   `include "tests/ag_tb_test_reset.svh"
+  `include "tests/ag_tb_test_counters.svh"
 
   // replay
 
@@ -464,6 +465,9 @@ class ag_tb_tests;
       "retrain":         test_retrain();
       "sideband_loss":   test_sideband_loss();
       "linkup_loss":     test_linkup_loss();
+
+      // counters and registers
+      "marker_count":    test_marker_count();
 
       // replay
 

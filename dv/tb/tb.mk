@@ -32,6 +32,9 @@ TB_TESTS += retrain:71
 TB_TESTS += sideband_loss:81
 TB_TESTS += linkup_loss:91
 
+# counters and registers
+TB_TESTS += marker_count:111
+
 # replay
 
 # AXI bridge
@@ -44,11 +47,18 @@ TB_TESTS += linkup_loss:91
 TB_KNOWN_FAIL := rate_x4:43
 TB_KNOWN_FAIL += coh_stall:101
 
+# C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
+# a fault leaves unchanged.
+TB_GROUPS ?= $(JOBS)
+
 # Testbench lint waivers are in tb.vlt, each with its reason
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
              --timescale 1ns/1ps --top-module ag_tb_top -I$(TB_DIR) -Irtl -y dv/models \
              --output-split 4000 --output-split-cfuncs 4000 \
-             -CFLAGS -O1 -LDFLAGS -lz --build-jobs $(JOBS)
+             -CFLAGS -O1 -LDFLAGS -lz --build-jobs $(JOBS) --output-groups $(TB_GROUPS)
+
+# wall-clock seconds per test run
+TB_TIMEOUT ?= 1800
 
 .PHONY: test-top tb-build tb-lint
 
@@ -70,7 +80,7 @@ $(TB_BIN): $(TB_DEPS)
 test-top: $(TB_BIN)
 	@printf '%s\n' $(TB_TESTS) | xargs -P $(JOBS) -I{} sh -c 'name=$${1%%:*}; seed=$${1##*:}; \
 	  log=$(TB_BUILD)/$$name.$$seed.log; \
-	  timeout 1800 $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
+	  timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
 	  echo $$? > $$log.rc' sh {}
 	@pass=0; fail=0; known=0; \
 	for entry in $(TB_TESTS); do \
