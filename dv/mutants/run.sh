@@ -82,11 +82,11 @@ if [[ ${1:-} == --one ]]; then
   exit 0
 fi
 
-# ROWS OF THE UNITS GIVEN, ALL ROWS WITHOUT
+# ROWS OF THE UNITS OR IDS GIVEN, ALL ROWS WITHOUT
 mkdir -p "$out"
 rm -f "$out"/*.result "$out"/*.log
 tar -C "$root" --exclude=./build --exclude=./.git -cf "$snapshot" .
-rows=$(awk -F'\t' -v units=" $* " 'NR > 1 && (units == "  " || index(units, " " $2 " ")) { print $1 "\t" $7 }' "$table")
+rows=$(awk -F'\t' -v units=" $* " 'NR > 1 && (units == "  " || index(units, " " $2 " ") || index(units, " " $1 " ")) { print $1 "\t" $7 }' "$table")
 [[ -n $rows ]] || { echo "no rows for: $*"; exit 1; }
 
 # Fault builds share one compiler cache, so each copy recompiles only the C++ files its fault changed.

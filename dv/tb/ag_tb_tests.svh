@@ -414,6 +414,7 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_rate.svh"
   `include "tests/ag_tb_test_reset.svh"
   `include "tests/ag_tb_test_counters.svh"
+  `include "tests/ag_tb_test_training.svh"
 
   // replay
 
@@ -468,6 +469,9 @@ class ag_tb_tests;
 
       // counters and registers
       "marker_count":    test_marker_count();
+
+      // training
+      "align_wait":      test_align_wait();
 
       // replay
 

@@ -35,6 +35,9 @@ TB_TESTS += linkup_loss:91
 # counters and registers
 TB_TESTS += marker_count:111
 
+# training
+TB_TESTS += align_wait:131
+
 # replay
 
 # AXI bridge
