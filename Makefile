@@ -31,15 +31,15 @@ include dv/tb/tb.mk
 test: test-unit test-top
 
 # PLANTED FAULTS (deliberate test bugs, dv/mutants/table.tsv), each run on a copy of the tree
-# CI runs the units whose own testbench kills a fault in minutes. The units tested at the top level need a
-# testbench build per fault, so their rows run here, outside CI.
-MUTANT_CI_UNITS := ag_lane ag_rxbuf
+# Each fault build takes two compile jobs, so JOBS / 2 faults run at once.
+MUTANT_CI_UNITS := ag_lane ag_rxbuf ag_flit ag_wrr ag_credit ag_proto ag_regs
+MUTANT_RUN := BUILD=$(BUILD) JOBS=$(JOBS) MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) bash dv/mutants/run.sh
 
 mutants-ci:
-	BUILD=$(BUILD) bash dv/mutants/run.sh $(MUTANT_CI_UNITS)
+	$(MUTANT_RUN) $(MUTANT_CI_UNITS)
 
 mutants:
-	BUILD=$(BUILD) bash dv/mutants/run.sh
+	$(MUTANT_RUN)
 
 clean:
 	rm -rf $(BUILD)
