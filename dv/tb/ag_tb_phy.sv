@@ -133,6 +133,33 @@ module ag_tb_phy
     b_lane_rx_o = '0;
   end
 
+  // LONGEST WIRE
+  // Sets both directions so that the most skewed of the first `lanes` lanes delivers each word exactly
+  // `cycles` after it left lane_tx_o. A skew of s UI holds back the last bit of a word by ceil(s / 32) cycles,
+  // so the common delay is shortened by that much. Returns the shorter of the two common delays.
+  function automatic int unsigned longest_wire(input int unsigned cycles, input int unsigned lanes);
+    int unsigned shortest;
+    shortest = MaxDelay;
+    for (int d = 0; d < NumDirs; d++) begin
+      wire_delay[d] = cycles - late_words(d, lanes);
+      if (wire_delay[d] < shortest) shortest = wire_delay[d];
+    end
+    return shortest;
+  endfunction
+
+  function automatic int unsigned late_words(input int unsigned dir, input int unsigned lanes);
+    int unsigned late;
+    late = 0;
+    for (int p = 0; p < NumLanes; p++)
+      if (p < lanes && (skew[dir][p] + LaneW - 1) / LaneW > late) late = (skew[dir][p] + LaneW - 1) / LaneW;
+    return late;
+  endfunction
+
+  // lane_tx_o to lane_rx_i on the slowest of the first `lanes` lanes
+  function automatic int unsigned arrival(input int unsigned dir, input int unsigned lanes);
+    return wire_delay[dir] + late_words(dir, lanes);
+  endfunction
+
   // SIDEBAND
   logic [SbW-1:0] sb_msg[NumDirs][$];
   longint unsigned sb_due[NumDirs][$];
