@@ -10,7 +10,7 @@ UNIT_PLUSARGS := +verilator+rand+reset+2
 
 # bench:test:seed
 UNIT_RXBUF_TESTS := rxbuf:random:1 rxbuf:random:7 rxbuf:fill:2 rxbuf:stall:3 rxbuf:same_cycle:4 rxbuf:flush:5 \
-  rxbuf:free_list:6 rxbuf:reset:8
+  rxbuf:free_list:6 rxbuf:reset:8 rxbuf:overflow:9 rxbuf:lists:10
 UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:15 lane:marker_err:16 lane:nak:17 \
   lane:relock:18 lane:reset:19 lane:marker_loss:20 lane:lock_restart:21
 

@@ -245,8 +245,8 @@ endtask
 
 // Isolation: a class held not ready at die B, first the response class and then the request class. Each
 // other class must keep half of the rate measured just before, in two windows of the stall.
-task automatic test_coh_isolation();
-  real before[NumChans];
+task automatic test_coh_stall();
+  real unstalled[NumChans];
   real during[2][NumChans];
   int unsigned stalled_count[2];
   string text;
@@ -259,7 +259,7 @@ task automatic test_coh_isolation();
     int unsigned held;
     held = (round == 0) ? ChRsp : ChReq;
     measure_window(2000, 4000);
-    before = window_rate;
+    unstalled = window_rate;
     coh_sink(DieB, held - ChReq, 0);
     measure_window(1000, 4000);
     during[0] = window_rate;
@@ -271,12 +271,12 @@ task automatic test_coh_isolation();
 
     text = {text, $sformatf("%s stalled: ", chan_name(held))};
     for (int c = ChReq; c <= ChRsp; c++) begin
-      text = {text, $sformatf("%s %.3f/%.3f/%.3f ", chan_name(c), before[c], during[0][c], during[1][c])};
+      text = {text, $sformatf("%s %.3f/%.3f/%.3f ", chan_name(c), unstalled[c], during[0][c], during[1][c])};
       if (c == held) continue;
       for (int w = 0; w < 2; w++)
-        if (2.0 * during[w][c] < before[c])
+        if (2.0 * during[w][c] < unstalled[c])
           tb_error($sformatf("A>B %s at %.3f per cycle in window %0d of a %s stall, %.3f before it", chan_name(c),
-                             during[w][c], w, chan_name(held), before[c]));
+                             during[w][c], w, chan_name(held), unstalled[c]));
     end
     if (stalled_count[0] != 0 || stalled_count[1] != 0)
       tb_error($sformatf("A>B %s delivered %0d and %0d messages with its ready held low", chan_name(held),
@@ -292,7 +292,7 @@ endtask
 // The stream sink of die B stalls while coherence messages with data run beside the stream. Each coherence
 // class must keep half of the rate measured just before, in two windows of the stall.
 task automatic test_stream_stall();
-  real before[NumChans];
+  real unstalled[NumChans];
   real during[2][NumChans];
   int unsigned stalled_count[2];
   string text;
@@ -301,7 +301,7 @@ task automatic test_stream_stall();
   traffic(1, 1, 100, 100, 100, 1);
 
   measure_window(2000, 4000);
-  before = window_rate;
+  unstalled = window_rate;
   g_die[1].u_stream_sink.ready_pct = 0;
   measure_window(1000, 4000);
   during[0] = window_rate;
@@ -313,12 +313,12 @@ task automatic test_stream_stall();
 
   text = "";
   for (int c = 0; c < NumChans; c++) begin
-    text = {text, $sformatf("%s %.3f/%.3f/%.3f ", chan_name(c), before[c], during[0][c], during[1][c])};
+    text = {text, $sformatf("%s %.3f/%.3f/%.3f ", chan_name(c), unstalled[c], during[0][c], during[1][c])};
     if (c == ChStream) continue;
     for (int w = 0; w < 2; w++)
-      if (2.0 * during[w][c] < before[c])
+      if (2.0 * during[w][c] < unstalled[c])
         tb_error($sformatf("A>B %s at %.3f per cycle in window %0d of a stream stall, %.3f before it",
-                           chan_name(c), during[w][c], w, before[c]));
+                           chan_name(c), during[w][c], w, unstalled[c]));
   end
   if (stalled_count[0] != 0 || stalled_count[1] != 0)
     tb_error($sformatf("A>B stream delivered %0d and %0d beats with TREADY held low", stalled_count[0],

@@ -3,24 +3,30 @@
 module ag_rxbuf_tb;
   import ag_pkg::*;
 
-  // a message written in cycle w must be eligible for a pick from cycle w + VisibleLat on
-  localparam int unsigned VisibleLat = 3;
-  localparam int unsigned HistAw = 3;
-  localparam int unsigned HistDepth = 1 << HistAw;
+  localparam int unsigned Entries = 256;  // each store
+  localparam int unsigned CountW = 9;
+  localparam int unsigned NoClass = NumClasses;
   localparam int unsigned MaxErrors = 10;
+  localparam int unsigned ResetCycles = 4;
+  localparam logic [NumClasses-1:0] CohClasses = 9'b1_1100_0000;
+  localparam logic [NumClasses-1:0] DataOnly = 9'b0_0010_1010;  // W, R and stream
 
-  logic                             clk_i;
-  logic                             rst_ni;
-  logic                             flush_i;
-  logic                             wr_valid_i;
-  msg_t                             wr_msg_i;
-  logic                             full_o;
-  logic [NumClasses-1:0]            rd_class_ready_i;
-  logic                             rd_valid_o;
-  msg_t                             rd_msg_o;
-  logic [NumClasses-1:0]            freed_o;
-  logic [     RxBufAw:0]            used_o;
-  logic [NumClasses-1:0][RxBufAw:0] class_used_o;
+  logic                                 clk_i;
+  logic                                 rst_ni;
+  logic                                 flush_i;
+  logic                                 wr_valid_i;
+  msg_t                                 wr_msg_i;
+  logic [NumClasses-1:0]                rd_class_ready_i;
+  logic [NumClasses-1:0]                rd_first_i;
+  logic                                 rd_valid_o;
+  msg_t                                 rd_msg_o;
+  logic [NumClasses-1:0]                freed_head_o;
+  logic [NumClasses-1:0]                freed_data_o;
+  logic [CountW-1:0]                    head_used_o;
+  logic [CountW-1:0]                    data_used_o;
+  logic [NumClasses-1:0][CountW-1:0]    class_heads_o;
+  logic [NumClasses-1:0][CountW-1:0]    class_data_o;
+  logic                                 overflow_o;
 
   ag_rxbuf dut (
       .clk_i           (clk_i),
@@ -28,13 +34,17 @@ module ag_rxbuf_tb;
       .flush_i         (flush_i),
       .wr_valid_i      (wr_valid_i),
       .wr_msg_i        (wr_msg_i),
-      .full_o          (full_o),
       .rd_class_ready_i(rd_class_ready_i),
+      .rd_first_i      (rd_first_i),
       .rd_valid_o      (rd_valid_o),
       .rd_msg_o        (rd_msg_o),
-      .freed_o         (freed_o),
-      .used_o          (used_o),
-      .class_used_o    (class_used_o)
+      .freed_head_o    (freed_head_o),
+      .freed_data_o    (freed_data_o),
+      .head_used_o     (head_used_o),
+      .data_used_o     (data_used_o),
+      .class_heads_o   (class_heads_o),
+      .class_data_o    (class_data_o),
+      .overflow_o      (overflow_o)
   );
 
   initial clk_i = 1'b0;
@@ -56,52 +66,47 @@ module ag_rxbuf_tb;
 
   // TRAFFIC SETTINGS
   int unsigned write_pct;
+  int unsigned data_pct;                        // coherence messages with data
   int unsigned ready_pct[NumClasses];
+  int unsigned first_pct[NumClasses];
   int unsigned class_weight[NumClasses];
   logic [NumClasses-1:0] stall;
+  bit ignore_credits;                           // write even when a store is full
   bit flush_req;
   bit reset_req;
   int unsigned reset_left;
-  longint unsigned first_cycle;  // first cycle after the last reset
+  longint unsigned first_cycle;                 // first cycle after the last reset
   bit running;
 
   // REFERENCE MODEL
-  // The model runs RxBufRdLat cycles behind the ports, because a pick is seen only when its message is
-  // delivered. Inputs and counts of each cycle wait in a short history until then.
-  msg_t held_msg[NumClasses][$];
-  longint unsigned held_at[NumClasses][$];
-  int unsigned model_used;
-  int unsigned model_class_used[NumClasses];
-  int unsigned waited[NumClasses];
-  logic [NumClasses-1:0] hist_ready[HistDepth];
-  logic hist_wr[HistDepth];
-  msg_t hist_msg[HistDepth];
-  logic hist_flush[HistDepth];
-  logic [RxBufAw:0] hist_used[HistDepth];
-  logic [NumClasses-1:0][RxBufAw:0] hist_class_used[HistDepth];
-  logic hist_full[HistDepth];
-  longint unsigned pick_cycle[$];
-  int unsigned pick_class[$];
-  longint unsigned pulse_cycle[$];
-  int unsigned pulse_class[$];
-
-  // sender side: one credit per entry, returned by freed_o
-  int unsigned credits;
-  longint unsigned ignore_pulses_until;
+  // Queues hold the messages as written. The pick of a cycle is made from the counts at its start, leaves
+  // its freed pulses one cycle later and its message two cycles later.
+  msg_t queue[NumClasses][$];
+  int unsigned class_data[NumClasses];
+  int unsigned model_heads;
+  int unsigned model_data;
+  int unsigned last_pick;
+  msg_t pipe_msg[RxBufRdLat];                   // index 0 picked in the cycle before
+  bit pipe_valid[RxBufRdLat];
+  bit dropped_last;
+  bit was_full;                                 // head store full at the start of the cycle before
 
   // FIGURES
   longint unsigned cycle;
   longint unsigned writes;
   longint unsigned reads;
+  longint unsigned data_writes;
+  longint unsigned drops;
   longint unsigned flushes;
-  longint unsigned same_cycle;  // write and pick of one class in one cycle
-  longint unsigned same_cycle_last;  // the same, on the class's last entry
-  longint unsigned refill_at_full;  // write into the entry freed last
-  int unsigned max_used;
+  longint unsigned flush_after_pick;            // flush in the cycle after a pick
+  longint unsigned same_cycle;                  // write and pick of one class in one cycle
+  longint unsigned same_cycle_last;             // the same, on the last entry of the class
+  longint unsigned reuse_next;                  // write in the cycle after a pick freed the last entry
+  longint unsigned first_picks;                 // picks decided by rd_first_i
+  int unsigned max_heads;
+  int unsigned max_data;
   int unsigned resets;
   int unsigned first_cycle_writes;
-  int unsigned min_pick_lat;
-  int unsigned max_freed_lat;
   int unsigned errors;
   longint unsigned trace_cycles;
   int unsigned serial;
@@ -114,16 +119,30 @@ module ag_rxbuf_tb;
     errors++;
   endfunction
 
-  function automatic msg_t make_msg(input logic [ClassW-1:0] cls);
+  function automatic bit is_data(input msg_t msg);
+    return msg[6:4] > 3'd1;
+  endfunction
+
+  // The serial sits in the head and again at the start of the data, so a data entry that comes back with
+  // the wrong head names its own message.
+  function automatic msg_t make_msg(input int unsigned cls);
     msg_t      msg;
     msg_head_t head;
+    bit        data;
     for (int i = 0; i < MsgW / 32; i++) msg[i*32+:32] = rand32();
+    data = DataOnly[cls] || (CohClasses[cls] && chance(data_pct));
     head.rsvd = 1'b0;
-    head.len  = 3'(1 + rand32() % MaxMsgSlots);
-    head.cls  = cls;
-    msg[7:0]  = head;
+    head.len = data ? LenData : 3'd1;
+    head.cls = ClassW'(cls);
+    msg[7:0] = head;
     msg[39:8] = serial;
+    msg[159:128] = serial;
     serial++;
+    return msg;
+  endfunction
+
+  function automatic msg_t delivered_form(input msg_t msg);
+    if (!is_data(msg)) msg[MsgW-1:SlotW] = '0;
     return msg;
   endfunction
 
@@ -131,201 +150,240 @@ module ag_rxbuf_tb;
     int unsigned total = 0;
     int unsigned draw;
     for (int c = 0; c < NumClasses; c++) total += class_weight[c];
-    if (total == 0) return NumClasses;
+    if (total == 0) return NoClass;
     draw = rand32() % total;
     for (int c = 0; c < NumClasses; c++) begin
       if (draw < class_weight[c]) return c;
       draw -= class_weight[c];
     end
-    return NumClasses;
+    return NoClass;
   endfunction
 
-  // MODEL STEP
-  // Takes cycle p, whose pick (if any) is delivered in cycle p + RxBufRdLat, the current cycle.
-  function automatic void model_cycle(input longint unsigned p);
-    logic        [    HistAw-1:0] slot = p[HistAw-1:0];
-    logic        [NumClasses-1:0] eligible;
-    int                           picked = -1;
-    logic        [    ClassW-1:0] cls;
-    int unsigned                  used_start = model_used;
-    int unsigned                  class_start             [NumClasses] = model_class_used;
-
-    for (int c = 0; c < NumClasses; c++)
-    eligible[c] = hist_ready[slot][c] && held_msg[c].size() != 0 &&
-          held_at[c][0] + 64'(VisibleLat) <= p;
-
-    // pick, seen through its delivery
-    if (rd_valid_o) begin
-      cls = rd_msg_o[ClassW-1:0];
-      if (int'(cls) >= NumClasses) begin
-        fail($sformatf("delivered message has class %0d", cls));
-      end else if (!hist_ready[slot][cls]) begin
-        fail($sformatf("class %0d delivered, but not ready %0d cycles before", cls, RxBufRdLat));
-      end else if (held_msg[cls].size() == 0) begin
-        fail($sformatf("class %0d delivered with nothing held", cls));
-      end else begin
-        picked = int'(cls);
-        if (rd_msg_o !== held_msg[picked][0])
-          fail($sformatf(
-               "class %0d delivered serial %0d, expected serial %0d",
-               picked,
-               rd_msg_o[39:8],
-               held_msg[picked][0][39:8]
-               ));
-        if (p - held_at[picked][0] < 64'(min_pick_lat)) min_pick_lat = int'(p - held_at[picked][0]);
-        if (hist_wr[slot] && int'(hist_msg[slot][3:0]) == picked) begin
-          same_cycle++;
-          if (held_msg[picked].size() == 1) same_cycle_last++;
-        end
-        void'(held_msg[picked].pop_front());
-        void'(held_at[picked].pop_front());
-        model_used--;
-        model_class_used[picked]--;
-        reads++;
-        pick_cycle.push_back(p);
-        pick_class.push_back(picked);
-      end
+  // round robin from the class above the last one picked
+  function automatic int unsigned round_robin(input logic [NumClasses-1:0] request);
+    int unsigned cls;
+    for (int step = 1; step <= NumClasses; step++) begin
+      cls = (last_pick + step) % NumClasses;
+      if (request[cls]) return cls;
     end
-
-    // round robin over ready classes, one pick per cycle
-    if (eligible != '0 && picked < 0)
-      fail($sformatf(
-           "cycle %0d: no pick although classes %b were ready and held messages", p, eligible));
-    for (int c = 0; c < NumClasses; c++) begin
-      if (eligible[c] && picked != c) waited[c]++;
-      else waited[c] = 0;
-      if (waited[c] > NumClasses - 1)
-        fail($sformatf("class %0d passed over for %0d cycles while ready", c, waited[c]));
-    end
-
-    // one freed_o pulse per pick, in order, at most RxBufRdLat cycles after it
-    while (pick_cycle.size() != 0 && pulse_cycle.size() != 0) begin
-      if (pulse_class[0] != pick_class[0] || pulse_cycle[0] < pick_cycle[0] ||
-          pulse_cycle[0] > pick_cycle[0] + 64'(RxBufRdLat))
-        fail($sformatf(
-             "freed_o for class %0d in cycle %0d, pick of class %0d in cycle %0d",
-             pulse_class[0],
-             pulse_cycle[0],
-             pick_class[0],
-             pick_cycle[0]
-             ));
-      else if (int'(pulse_cycle[0] - pick_cycle[0]) > max_freed_lat)
-        max_freed_lat = int'(pulse_cycle[0] - pick_cycle[0]);
-      void'(pick_cycle.pop_front());
-      void'(pick_class.pop_front());
-      void'(pulse_cycle.pop_front());
-      void'(pulse_class.pop_front());
-    end
-    if (pick_cycle.size() != 0 && pick_cycle[0] + 64'(RxBufRdLat) <= cycle)
-      fail($sformatf(
-           "no freed_o for the pick of class %0d in cycle %0d", pick_class[0], pick_cycle[0]));
-    if (pulse_cycle.size() != 0 && pulse_cycle[0] <= p) begin
-      fail($sformatf(
-           "freed_o for class %0d in cycle %0d, but no delivery %0d cycles after a pick",
-           pulse_class[0],
-           pulse_cycle[0],
-           RxBufRdLat
-           ));
-      void'(pulse_cycle.pop_front());
-      void'(pulse_class.pop_front());
-    end
-
-    // counts held at the start of cycle p
-    if (int'(hist_used[slot]) != used_start)
-      fail($sformatf("cycle %0d: used_o %0d, expected %0d", p, hist_used[slot], used_start));
-    for (int c = 0; c < NumClasses; c++)
-    if (int'(hist_class_used[slot][c]) != class_start[c])
-      fail($sformatf(
-           "cycle %0d: class_used_o[%0d] %0d, expected %0d",
-           p,
-           c,
-           hist_class_used[slot][c],
-           class_start[c]
-           ));
-    if (hist_full[slot] !== (used_start == RxBufDepth))
-      fail($sformatf("cycle %0d: full_o %b with %0d entries held", p, hist_full[slot], used_start));
-
-    // write
-    if (hist_wr[slot]) begin
-      cls = hist_msg[slot][ClassW-1:0];
-      held_msg[cls].push_back(hist_msg[slot]);
-      held_at[cls].push_back(p);
-      model_used++;
-      model_class_used[cls]++;
-      writes++;
-    end
-
-    if (hist_flush[slot]) begin
-      for (int c = 0; c < NumClasses; c++) begin
-        held_msg[c].delete();
-        held_at[c].delete();
-        model_class_used[c] = 0;
-      end
-      model_used = 0;
-      flushes++;
-    end
-    if (model_used > max_used) max_used = model_used;
+    return NoClass;
   endfunction
-
-  // STIMULUS
-  task automatic drive_next();
-    int unsigned                  cls;
-    logic        [NumClasses-1:0] ready;
-    wr_valid_i <= 1'b0;
-    flush_i <= 1'b0;
-    if (flush_req) begin
-      flush_req = 1'b0;
-      flush_i <= 1'b1;
-      rd_class_ready_i <= '0;
-      credits = RxBufDepth;
-      // pulses of picks before the flush may follow it
-      ignore_pulses_until = cycle + 64'(RxBufRdLat);
-    end else begin
-      if (credits != 0 && chance(write_pct)) begin
-        cls = draw_class();
-        if (cls < NumClasses) begin
-          if (credits == 1) refill_at_full++;
-          if (cycle + 1 == first_cycle) first_cycle_writes++;
-          wr_valid_i <= 1'b1;
-          wr_msg_i   <= make_msg(ClassW'(cls));
-          credits--;
-        end
-      end
-      for (int c = 0; c < NumClasses; c++) ready[c] = !stall[c] && chance(ready_pct[c]);
-      rd_class_ready_i <= ready;
-    end
-  endtask
 
   function automatic void model_reset();
     for (int c = 0; c < NumClasses; c++) begin
-      held_msg[c].delete();
-      held_at[c].delete();
-      model_class_used[c] = 0;
-      waited[c] = 0;
+      queue[c].delete();
+      class_data[c] = 0;
     end
-    pick_cycle.delete();
-    pick_class.delete();
-    pulse_cycle.delete();
-    pulse_class.delete();
-    model_used = 0;
-    credits = RxBufDepth;
-    ignore_pulses_until = 0;
+    model_heads = 0;
+    model_data = 0;
+    last_pick = NumClasses - 1;
+    for (int i = 0; i < RxBufRdLat; i++) pipe_valid[i] = 0;
+    dropped_last = 0;
+    was_full = 0;
   endfunction
 
+  // OUTPUT CHECK
+  // Outputs of the cycle that ends at this edge against the model state at its start.
+  function automatic void check_outputs();
+    logic [NumClasses-1:0] want_head;
+    logic [NumClasses-1:0] want_data;
+    msg_t want;
+
+    for (int c = 0; c < NumClasses; c++) begin
+      if (class_heads_o[c] !== CountW'(queue[c].size()))
+        fail($sformatf("class_heads_o[%0d] %0d, expected %0d", c, class_heads_o[c], queue[c].size()));
+      if (class_data_o[c] !== CountW'(class_data[c]))
+        fail($sformatf("class_data_o[%0d] %0d, expected %0d", c, class_data_o[c], class_data[c]));
+    end
+    if (head_used_o !== CountW'(model_heads))
+      fail($sformatf("head_used_o %0d, expected %0d", head_used_o, model_heads));
+    if (data_used_o !== CountW'(model_data))
+      fail($sformatf("data_used_o %0d, expected %0d", data_used_o, model_data));
+
+    want_head = '0;
+    want_data = '0;
+    if (pipe_valid[0]) begin
+      want_head[pipe_msg[0][3:0]] = 1'b1;
+      want_data[pipe_msg[0][3:0]] = is_data(pipe_msg[0]);
+    end
+    if (freed_head_o !== want_head || freed_data_o !== want_data)
+      fail($sformatf("freed_head_o %b freed_data_o %b, expected %b and %b", freed_head_o, freed_data_o, want_head,
+                     want_data));
+
+    if (rd_valid_o !== pipe_valid[RxBufRdLat-1]) begin
+      fail($sformatf("rd_valid_o %b, expected %b", rd_valid_o, pipe_valid[RxBufRdLat-1]));
+    end else if (pipe_valid[RxBufRdLat-1]) begin
+      want = delivered_form(pipe_msg[RxBufRdLat-1]);
+      if (rd_msg_o !== want) begin
+        if (rd_msg_o[127:0] !== want[127:0])
+          fail($sformatf("class %0d delivered head of serial %0d, expected serial %0d", want[3:0], rd_msg_o[39:8],
+                         want[39:8]));
+        else if (!is_data(want))
+          fail($sformatf("class %0d serial %0d without data delivered bits 639:128 not zero", want[3:0],
+                         want[39:8]));
+        else
+          fail($sformatf("class %0d serial %0d delivered with the data of serial %0d", want[3:0], want[39:8],
+                         rd_msg_o[159:128]));
+      end
+    end
+
+    if (overflow_o !== dropped_last)
+      fail($sformatf("overflow_o %b, expected %b", overflow_o, dropped_last));
+  endfunction
+
+  // MODEL STEP
+  // Applies the inputs of the cycle that ends at this edge.
+  function automatic void model_step();
+    logic [NumClasses-1:0] eligible;
+    int unsigned pick;
+    int unsigned cls;
+    msg_t msg;
+    bit data;
+    bit full;
+    int unsigned heads_start;
+    int unsigned data_start;
+    bit full_before;
+
+    heads_start = model_heads;
+    data_start = model_data;
+    full_before = was_full;
+    was_full = heads_start == Entries;
+    for (int i = RxBufRdLat - 1; i > 0; i--) begin
+      pipe_valid[i] = pipe_valid[i-1];
+      pipe_msg[i] = pipe_msg[i-1];
+    end
+    pipe_valid[0] = 0;
+    dropped_last = 0;
+
+    if (flush_i) begin
+      if (pipe_valid[1]) flush_after_pick++;
+      model_reset_stores();
+      flushes++;
+      return;
+    end
+
+    // read pick
+    for (int c = 0; c < NumClasses; c++) eligible[c] = rd_class_ready_i[c] && queue[c].size() != 0;
+    if ((eligible & rd_first_i) != '0) begin
+      pick = round_robin(eligible & rd_first_i);
+      if (round_robin(eligible) != pick) first_picks++;
+    end else begin
+      pick = round_robin(eligible);
+    end
+    if (pick != NoClass) begin
+      msg = queue[pick].pop_front();
+      pipe_valid[0] = 1;
+      pipe_msg[0] = msg;
+      model_heads--;
+      if (is_data(msg)) begin
+        class_data[pick]--;
+        model_data--;
+      end
+      last_pick = pick;
+      reads++;
+    end
+
+    // write, against the counts at the start of the cycle
+    if (wr_valid_i) begin
+      cls = int'(wr_msg_i[3:0]);
+      data = is_data(wr_msg_i);
+      full = heads_start == Entries || (data && data_start == Entries);
+      if (full) begin
+        dropped_last = 1;
+        drops++;
+      end else begin
+        if (pick == cls) begin
+          same_cycle++;
+          if (queue[cls].size() == 0) same_cycle_last++;
+        end
+        if (full_before && pipe_valid[1]) reuse_next++;
+        queue[cls].push_back(wr_msg_i);
+        model_heads++;
+        writes++;
+        if (data) begin
+          class_data[cls]++;
+          model_data++;
+          data_writes++;
+        end
+        if (cycle == first_cycle) first_cycle_writes++;
+      end
+    end
+    if (model_heads > max_heads) max_heads = model_heads;
+    if (model_data > max_data) max_data = model_data;
+  endfunction
+
+  // a flush empties the stores and the pointer, picks already made still come out
+  function automatic void model_reset_stores();
+    for (int c = 0; c < NumClasses; c++) begin
+      queue[c].delete();
+      class_data[c] = 0;
+    end
+    model_heads = 0;
+    model_data = 0;
+    last_pick = NumClasses - 1;
+  endfunction
+
+  // STIMULUS
+  // The writer sees the model after this cycle's pick, so an entry freed now can be written in the next
+  // cycle, as early as the contract allows.
+  task automatic drive_next();
+    int unsigned cls;
+    msg_t msg;
+    logic [NumClasses-1:0] ready;
+    logic [NumClasses-1:0] first;
+    wr_valid_i <= 1'b0;
+    flush_i <= 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ready[c] = !stall[c] && chance(ready_pct[c]);
+      first[c] = chance(first_pct[c]);
+    end
+    rd_class_ready_i <= ready;
+    rd_first_i <= first;
+    if (flush_req) begin
+      flush_req = 1'b0;
+      flush_i <= 1'b1;
+      // the write of a flush cycle is ignored
+      if (chance(50)) begin
+        wr_valid_i <= 1'b1;
+        wr_msg_i <= make_msg(rand32() % NumClasses);
+      end
+    end else if (chance(write_pct)) begin
+      cls = draw_class();
+      if (cls != NoClass) begin
+        msg = make_msg(cls);
+        if (ignore_credits || (model_heads < Entries && (!is_data(msg) || model_data < Entries))) begin
+          wr_valid_i <= 1'b1;
+          wr_msg_i <= msg;
+        end
+      end
+    end
+  endtask
+
   // CYCLE CHECK
-  // Outputs are sampled just after the edge, so they belong to the cycle that ends at it, together with the
-  // inputs driven at the edge before. Reset is driven from here too, so that the first cycle after its release
-  // can carry traffic.
+  // Outputs are sampled at the edge, so they and the inputs read here belong to the cycle that ends at it.
+  // Reset is driven from here too, so that the first cycle after its release can carry traffic.
   always @(posedge clk_i) begin
+    if (trace_cycles > cycle)
+      $display({"TRACE %0d rst=%b fl=%b wr=%b cls=%0d len=%0d ser=%0d rdy=%b first=%b fh=%b fd=%b ",
+                "rdv=%b rcls=%0d rser=%0d dser=%0d heads=%0d data=%0d ovf=%b"}, cycle, rst_ni, flush_i, wr_valid_i,
+               wr_msg_i[3:0], wr_msg_i[6:4], wr_msg_i[39:8], rd_class_ready_i, rd_first_i, freed_head_o,
+               freed_data_o, rd_valid_o, rd_msg_o[3:0], rd_msg_o[39:8], rd_msg_o[159:128], head_used_o,
+               data_used_o, overflow_o);
     if (reset_req) begin
-      reset_req  = 1'b0;
-      reset_left = 4;
+      check_outputs();
+      reset_req = 1'b0;
+      reset_left = ResetCycles;
       rst_ni <= 1'b0;
       wr_valid_i <= 1'b0;
       flush_i <= 1'b0;
       rd_class_ready_i <= '0;
+      rd_first_i <= '0;
     end else if (reset_left != 0) begin
-      if (cycle > 0 && (rd_valid_o || freed_o != '0 || used_o != '0 || class_used_o != '0 || full_o))
+      // the reset is asynchronous, so every cycle with rst_ni low is idle, except the power-on cycle before the
+      // first edge
+      if (cycle > 0 &&
+          (rd_valid_o !== 1'b0 || freed_head_o !== '0 || freed_data_o !== '0 || head_used_o !== '0 ||
+           data_used_o !== '0 || class_heads_o !== '0 || class_data_o !== '0 || overflow_o !== 1'b0))
         fail("outputs not idle in reset");
       reset_left--;
       if (reset_left == 0) begin
@@ -335,45 +393,9 @@ module ag_rxbuf_tb;
         rst_ni <= 1'b1;
         drive_next();
       end
-    end else if (running) begin : check
-      automatic logic [HistAw-1:0] slot = cycle[HistAw-1:0];
-
-      if (trace_cycles > cycle)
-        $display(
-            "TRACE %0d wr=%b cls=%0d ser=%0d ready=%b freed=%b rdv=%b rcls=%0d rser=%0d used=%0d full=%b",
-            cycle,
-            wr_valid_i,
-            wr_msg_i[3:0],
-            wr_msg_i[39:8],
-            rd_class_ready_i,
-            freed_o,
-            rd_valid_o,
-            rd_msg_o[3:0],
-            rd_msg_o[39:8],
-            used_o,
-            full_o
-        );
-
-      hist_ready[slot] = rd_class_ready_i;
-      hist_wr[slot] = wr_valid_i;
-      hist_msg[slot] = wr_msg_i;
-      hist_flush[slot] = flush_i;
-      hist_used[slot] = used_o;
-      hist_class_used[slot] = class_used_o;
-      hist_full[slot] = full_o;
-
-      if ($countones(freed_o) > 1) fail($sformatf("freed_o %b has more than one bit", freed_o));
-      for (int c = 0; c < NumClasses; c++) begin
-        if (!freed_o[c]) continue;
-        pulse_cycle.push_back(cycle);
-        pulse_class.push_back(c);
-        if (cycle > ignore_pulses_until) credits++;
-      end
-      if (credits > RxBufDepth)
-        fail($sformatf("%0d credits returned, more than the entries", credits));
-
-      if (cycle >= first_cycle + 64'(RxBufRdLat)) model_cycle(cycle - 64'(RxBufRdLat));
-      else if (rd_valid_o) fail("rd_valid_o before any pick could be delivered");
+    end else if (running) begin
+      check_outputs();
+      model_step();
       drive_next();
     end
     cycle <= cycle + 1;
@@ -384,103 +406,169 @@ module ag_rxbuf_tb;
     repeat (cycles) @(posedge clk_i);
   endtask
 
-  // read everything out with every class ready
-  task automatic drain(input int unsigned limit);
-    int unsigned spent = 0;
+  function automatic void quiet();
     write_pct = 0;
     stall = '0;
+    ignore_credits = 0;
+    for (int c = 0; c < NumClasses; c++) begin
+      ready_pct[c] = 0;
+      first_pct[c] = 0;
+    end
+  endfunction
+
+  // read everything out with every class ready
+  task automatic drain(output int unsigned spent);
+    quiet();
     for (int c = 0; c < NumClasses; c++) ready_pct[c] = 100;
-    while ((model_used != 0 || credits != RxBufDepth) && spent < limit) begin
+    spent = 0;
+    while (model_heads != 0 && spent < 4 * Entries) begin
       @(posedge clk_i);
       spent++;
     end
     run(RxBufRdLat + 2);
-    if (model_used != 0 || credits != RxBufDepth)
-      fail($sformatf(
-           "watchdog: %0d entries held and %0d credits back after %0d cycles of draining",
-           model_used,
-           credits,
-           limit
-           ));
+    if (model_heads != 0) fail($sformatf("watchdog: %0d entries held after %0d cycles of draining", model_heads, spent));
   endtask
 
-  // fill every entry with no class ready, check full_o, then read all back
-  task automatic fill_and_drain(output int unsigned fill_cycles, output int unsigned drain_cycles);
-    longint unsigned start;
-    drain(4 * RxBufDepth);
-    stall = '1;
+  // Fill the head store with no class ready. Data messages only, one-slot messages only, or a mix.
+  task automatic fill(input int unsigned kind, output int unsigned spent);
+    drain(spent);
+    quiet();
     write_pct = 100;
-    for (int c = 0; c < NumClasses; c++) class_weight[c] = 1;
-    start = cycle;
-    while (credits != 0 && cycle - start < 4 * RxBufDepth) @(posedge clk_i);
-    fill_cycles = int'(cycle - start);
-    run(20);
-    if (model_used != RxBufDepth) fail($sformatf("fill stopped at %0d entries", model_used));
-    start = cycle;
-    drain(4 * RxBufDepth);
-    drain_cycles = int'(cycle - start);
+    data_pct = (kind == 0) ? 100 : ((kind == 1) ? 0 : 50);
+    for (int c = 0; c < NumClasses; c++)
+      class_weight[c] = (kind == 0) ? 32'(DataOnly[c] || CohClasses[c]) : ((kind == 1) ? 32'(!DataOnly[c]) : 1);
+    spent = 0;
+    while (model_heads < Entries && spent < 4 * Entries) begin
+      @(posedge clk_i);
+      spent++;
+    end
+    write_pct = 0;
+    run(4);
+    if (model_heads != Entries) fail($sformatf("fill stopped at %0d heads", model_heads));
+    if (kind == 0 && model_data != Entries) fail($sformatf("data fill stopped at %0d entries", model_data));
   endtask
 
   function automatic void set_random_traffic(input int unsigned write_percent);
     write_pct = write_percent;
+    data_pct = rand32() % 101;
     stall = '0;
+    ignore_credits = 0;
     for (int c = 0; c < NumClasses; c++) begin
       ready_pct[c] = 10 + rand32() % 91;
       class_weight[c] = 1 + rand32() % 8;
+      first_pct[c] = 0;
     end
+  endfunction
+
+  function automatic string counts();
+    return $sformatf("writes=%0d data_writes=%0d reads=%0d max_heads=%0d max_data=%0d", writes, data_writes, reads,
+                     max_heads, max_data);
   endfunction
 
   // TESTS
   task automatic test_random(output string figures);
-    for (int phase = 0; phase < 8; phase++) begin
+    int unsigned spent;
+    for (int phase = 0; phase < 10; phase++) begin
       set_random_traffic(30 + rand32() % 71);
-      run(5000);
+      if (chance(40))
+        for (int c = 0; c < NumClasses; c++) first_pct[c] = chance(30) ? rand32() % 60 : 0;
+      if (chance(30)) stall[rand32()%NumClasses] = 1'b1;
+      run(4000);
     end
-    drain(4 * RxBufDepth);
-    figures = $sformatf(
-        "writes=%0d reads=%0d max_used=%0d min_pick_latency=%0d freed_latency=%0d",
-        writes,
-        reads,
-        max_used,
-        min_pick_lat,
-        max_freed_lat
-    );
+    drain(spent);
+    figures = $sformatf("%s first_picks=%0d same_cycle=%0d", counts(), first_picks, same_cycle);
+  endtask
+
+  // The linked lists must keep each class in write order whatever the interleaving, so every class is
+  // written in turn and then read out alone in a random class order.
+  task automatic test_lists(output string figures);
+    int unsigned spent;
+    int unsigned order[NumClasses];
+    int unsigned swap;
+    int unsigned pick;
+    int unsigned target;
+    for (int round = 0; round < 6; round++) begin
+      drain(spent);
+      quiet();
+      write_pct = 100;
+      data_pct = 50;
+      for (int c = 0; c < NumClasses; c++) class_weight[c] = 1 + rand32() % 4;
+      target = 200 + rand32() % 57;
+      while (model_heads < target) @(posedge clk_i);
+      write_pct = 0;
+      run(3);
+      for (int c = 0; c < NumClasses; c++) order[c] = c;
+      for (int c = NumClasses - 1; c > 0; c--) begin
+        pick = rand32() % (c + 1);
+        swap = order[c];
+        order[c] = order[pick];
+        order[pick] = swap;
+      end
+      // one class at a time, with writes to the others going on
+      write_pct = 40;
+      for (int k = 0; k < NumClasses; k++) begin
+        for (int c = 0; c < NumClasses; c++) ready_pct[c] = (c == order[k]) ? 100 : 0;
+        class_weight[order[k]] = 0;
+        while (queue[order[k]].size() != 0) @(posedge clk_i);
+      end
+    end
+    drain(spent);
+    figures = counts();
   endtask
 
   task automatic test_fill(output string figures);
-    int unsigned fill_cycles [2];
-    int unsigned drain_cycles[2];
+    int unsigned fill_cycles[3];
+    int unsigned drain_cycles[3];
     set_random_traffic(80);
     run(3000);
-    for (int round = 0; round < 2; round++) fill_and_drain(fill_cycles[round], drain_cycles[round]);
-    // one read per cycle with every class ready
-    if (drain_cycles[1] > RxBufDepth + 16)
-      fail($sformatf("128 entries took %0d cycles to read with every class ready", drain_cycles[1]
-           ));
-    figures = $sformatf(
-        "fill_cycles=%0d,%0d drain_cycles=%0d,%0d max_used=%0d",
-        fill_cycles[0],
-        fill_cycles[1],
-        drain_cycles[0],
-        drain_cycles[1],
-        max_used
-    );
+    for (int kind = 0; kind < 3; kind++) begin
+      fill(kind, fill_cycles[kind]);
+      drain(drain_cycles[kind]);
+      // one read per cycle with every class ready, plus the read latency
+      if (drain_cycles[kind] > Entries + RxBufRdLat + 2)
+        fail($sformatf("%0d entries took %0d cycles to read with every class ready", Entries, drain_cycles[kind]));
+    end
+    figures = $sformatf("fill=%0d,%0d,%0d drain=%0d,%0d,%0d %s", fill_cycles[0], fill_cycles[1], fill_cycles[2],
+                        drain_cycles[0], drain_cycles[1], drain_cycles[2], counts());
+  endtask
+
+  // Writes that find a store full are dropped whole and flagged. A write in the cycle in which a read frees
+  // an entry still finds the store full.
+  task automatic test_overflow(output string figures);
+    int unsigned spent;
+    longint unsigned drops_start;
+    for (int round = 0; round < 4; round++) begin
+      fill((round % 2 == 0) ? 0 : 2, spent);
+      drops_start = drops;
+      quiet();
+      ignore_credits = 1;
+      data_pct = 50;
+      for (int c = 0; c < NumClasses; c++) class_weight[c] = 1;
+      write_pct = 100;
+      run(20);
+      // now with reads, so that some writes meet a read of the same cycle
+      for (int c = 0; c < NumClasses; c++) ready_pct[c] = 20;
+      run(200);
+      if (drops == drops_start) fail("no write was dropped at a full store");
+    end
+    quiet();
+    drain(spent);
+    figures = $sformatf("dropped=%0d %s", drops, counts());
   endtask
 
   task automatic test_stall(output string figures);
     longint unsigned reads_before;
-    int unsigned     held_stalled;
-    // class 8 builds up while its consumer is stalled
+    int unsigned held_stalled;
+    int unsigned spent;
+    quiet();
     write_pct = 100;
+    data_pct = 70;
     stall = 9'h100;
-    for (int c = 0; c < NumClasses; c++) begin
-      class_weight[c] = (c == 8) ? 1 : 0;
-      ready_pct[c] = 100;
-    end
-    while (model_class_used[8] < 100) @(posedge clk_i);
+    for (int c = 0; c < NumClasses; c++) class_weight[c] = (c == 8) ? 1 : 0;
+    while (queue[8].size() < 200) @(posedge clk_i);
     write_pct = 0;
     run(RxBufRdLat + 2);
-    held_stalled = model_class_used[8];
+    held_stalled = queue[8].size();
     reads_before = reads;
     for (int phase = 0; phase < 4; phase++) begin
       set_random_traffic(40 + rand32() % 61);
@@ -488,122 +576,91 @@ module ag_rxbuf_tb;
       class_weight[8] = 0;
       run(5000);
     end
-    if (model_class_used[8] != held_stalled)
-      fail($sformatf("stalled class went from %0d to %0d entries", held_stalled, model_class_used[8]
-           ));
-    if (reads - reads_before < 5000)
-      fail($sformatf("only %0d reads beside the stalled class", reads - reads_before));
-    figures = $sformatf(
-        "stalled_entries=%0d other_reads=%0d max_used=%0d",
-        held_stalled,
-        reads - reads_before,
-        max_used
-    );
-    drain(4 * RxBufDepth);
+    if (queue[8].size() != held_stalled)
+      fail($sformatf("stalled class went from %0d to %0d entries", held_stalled, queue[8].size()));
+    if (reads - reads_before < 5000) fail($sformatf("only %0d reads beside the stalled class", reads - reads_before));
+    figures = $sformatf("stalled_entries=%0d stalled_data=%0d other_reads=%0d %s", held_stalled, class_data[8],
+                        reads - reads_before, counts());
+    drain(spent);
   endtask
 
   task automatic test_same_cycle(output string figures);
-    // near full, every freed entry is written again as soon as its credit is back
-    write_pct = 100;
-    stall = '0;
-    for (int c = 0; c < NumClasses; c++) begin
-      class_weight[c] = 1;
-      ready_pct[c] = 15;
-    end
+    int unsigned spent;
+    // near full, every freed entry is written again in the next cycle
+    set_random_traffic(100);
+    for (int c = 0; c < NumClasses; c++) ready_pct[c] = 15;
     run(20000);
     // one class holding zero to two entries, so reads and writes meet on the head and tail
-    for (int c = 0; c < NumClasses; c++) begin
-      class_weight[c] = (c == 3) ? 1 : 0;
-      ready_pct[c] = 60;
+    for (int round = 0; round < 4; round++) begin
+      quiet();
+      write_pct = 50;
+      data_pct = 50;
+      for (int c = 0; c < NumClasses; c++) class_weight[c] = 0;
+      class_weight[6 + round % 3] = 1;
+      ready_pct[6 + round % 3] = 60;
+      run(5000);
     end
-    write_pct = 50;
-    run(20000);
-    drain(4 * RxBufDepth);
-    if (refill_at_full < 100)
-      fail($sformatf("only %0d writes with the last credit", refill_at_full));
+    drain(spent);
+    if (reuse_next < 100) fail($sformatf("only %0d writes into a store freed in the cycle before", reuse_next));
     if (same_cycle_last < 100)
       fail($sformatf("only %0d same-cycle reads and writes on a last entry", same_cycle_last));
-    figures = $sformatf(
-        "writes=%0d reads=%0d same_cycle=%0d on_last_entry=%0d last_credit_writes=%0d",
-        writes,
-        reads,
-        same_cycle,
-        same_cycle_last,
-        refill_at_full
-    );
+    figures = $sformatf("same_cycle=%0d on_last_entry=%0d reuse_next_cycle=%0d %s", same_cycle, same_cycle_last,
+                        reuse_next, counts());
   endtask
 
   task automatic test_flush(output string figures);
-    int unsigned fill_cycles;
-    int unsigned drain_cycles;
+    int unsigned spent;
     int unsigned flushed_full = 0;
-    for (int round = 0; round < 40; round++) begin
+    for (int round = 0; round < 60; round++) begin
       set_random_traffic(50 + rand32() % 51);
+      if (chance(30)) stall = 9'(rand32());
       run(200 + rand32() % 1800);
-      if (model_used > 96) flushed_full++;
+      if (model_heads > 200) flushed_full++;
       flush_req = 1'b1;
-      run(1);
+      run(1 + rand32() % 3);
+      // a second flush right behind the first in some rounds
+      if (chance(20)) flush_req = 1'b1;
     end
-    fill_and_drain(fill_cycles, drain_cycles);
-    figures = $sformatf(
-        "flushes=%0d at_high_use=%0d refill=%0d drain=%0d writes=%0d reads=%0d",
-        flushes,
-        flushed_full,
-        fill_cycles,
-        drain_cycles,
-        writes,
-        reads
-    );
+    fill(0, spent);
+    drain(spent);
+    if (flush_after_pick < 20) fail($sformatf("only %0d flushes right after a pick", flush_after_pick));
+    figures = $sformatf("flushes=%0d at_high_use=%0d after_pick=%0d %s", flushes, flushed_full, flush_after_pick,
+                        counts());
   endtask
 
+  // Phases that move the two free rings out of step, each round ending with a fill of both stores, which
+  // needs every entry of each ring back.
   task automatic test_free_list(output string figures);
-    int unsigned fill_cycles [3];
-    int unsigned drain_cycles[3];
+    int unsigned fill_cycles[3];
+    int unsigned spent;
     for (int round = 0; round < 3; round++) begin
       for (int phase = 0; phase < 20; phase++) begin
         set_random_traffic(20 + rand32() % 81);
         if (chance(30)) stall[rand32()%NumClasses] = 1'b1;
-        run(2000 + rand32() % 3000);
+        run(1000 + rand32() % 3000);
       end
-      fill_and_drain(fill_cycles[round], drain_cycles[round]);
+      fill(0, fill_cycles[round]);
+      drain(spent);
+      fill(1, spent);
+      drain(spent);
     end
-    figures = $sformatf(
-        "writes=%0d reads=%0d fills=%0d,%0d,%0d drains=%0d,%0d,%0d max_used=%0d",
-        writes,
-        reads,
-        fill_cycles[0],
-        fill_cycles[1],
-        fill_cycles[2],
-        drain_cycles[0],
-        drain_cycles[1],
-        drain_cycles[2],
-        max_used
-    );
+    figures = $sformatf("fills=%0d,%0d,%0d %s", fill_cycles[0], fill_cycles[1], fill_cycles[2], counts());
   endtask
 
   task automatic test_reset(output string figures);
-    int unsigned fill_cycles;
-    int unsigned drain_cycles;
+    int unsigned spent;
     for (int round = 0; round < 30; round++) begin
       set_random_traffic(50 + rand32() % 51);
       run(200 + rand32() % 1800);
       // the first cycle after release always writes
       write_pct = 100;
       reset_req = 1'b1;
-      run(8);
+      run(ResetCycles + 4);
     end
-    fill_and_drain(fill_cycles, drain_cycles);
-    if (first_cycle_writes < 30)
-      fail($sformatf("only %0d writes in a first cycle after reset", first_cycle_writes));
-    figures = $sformatf(
-        "resets=%0d first_cycle_writes=%0d refill=%0d drain=%0d writes=%0d reads=%0d",
-        resets,
-        first_cycle_writes,
-        fill_cycles,
-        drain_cycles,
-        writes,
-        reads
-    );
+    fill(0, spent);
+    drain(spent);
+    if (first_cycle_writes < 30) fail($sformatf("only %0d writes in a first cycle after reset", first_cycle_writes));
+    figures = $sformatf("resets=%0d first_cycle_writes=%0d %s", resets, first_cycle_writes, counts());
   endtask
 
   // MAIN
@@ -618,23 +675,20 @@ module ag_rxbuf_tb;
     cycle = 0;
     writes = 0;
     reads = 0;
+    data_writes = 0;
+    drops = 0;
     flushes = 0;
+    flush_after_pick = 0;
     same_cycle = 0;
     same_cycle_last = 0;
-    refill_at_full = 0;
-    max_used = 0;
-    min_pick_lat = '1;
-    max_freed_lat = 0;
+    reuse_next = 0;
+    first_picks = 0;
+    max_heads = 0;
+    max_data = 0;
     errors = 0;
     serial = 0;
-    model_used = 0;
-    credits = RxBufDepth;
-    ignore_pulses_until = 0;
     flush_req = 1'b0;
-    for (int c = 0; c < NumClasses; c++) begin
-      model_class_used[c] = 0;
-      waited[c] = 0;
-    end
+    model_reset();
     set_random_traffic(50);
 
     rst_ni = 1'b0;
@@ -642,8 +696,9 @@ module ag_rxbuf_tb;
     wr_valid_i = 1'b0;
     wr_msg_i = '0;
     rd_class_ready_i = '0;
+    rd_first_i = '0;
     reset_req = 1'b0;
-    reset_left = 4;
+    reset_left = ResetCycles;
     first_cycle = 0;
     resets = 0;
     first_cycle_writes = 0;
@@ -652,7 +707,9 @@ module ag_rxbuf_tb;
 
     case (test_name)
       "random": test_random(figures);
+      "lists": test_lists(figures);
       "fill": test_fill(figures);
+      "overflow": test_overflow(figures);
       "stall": test_stall(figures);
       "same_cycle": test_same_cycle(figures);
       "flush": test_flush(figures);
@@ -663,17 +720,10 @@ module ag_rxbuf_tb;
         figures = "";
       end
     endcase
-    if (errors == 0)
-      $display("PASS rxbuf_%s seed=%0d cycles=%0d %s", test_name, seed, cycle, figures);
+    if (errors == 0) $display("PASS rxbuf_%s seed=%0d cycles=%0d %s", test_name, seed, cycle, figures);
     else
-      $display(
-          "FAIL rxbuf_%s seed=%0d cycles=%0d errors=%0d first: %s",
-          test_name,
-          seed,
-          cycle,
-          errors,
-          first_error
-      );
+      $display("FAIL rxbuf_%s seed=%0d cycles=%0d errors=%0d first: %s", test_name, seed, cycle, errors,
+               first_error);
     $finish;
   end
 
