@@ -241,27 +241,26 @@ Receive buffer bench
 ~~~~~~~~~~~~~~~~~~~~
 
 ``dv/unit/rxbuf/ag_rxbuf_tb.sv`` drives one ``ag_rxbuf`` as the message extractor and the protocol layer would.
-The writer holds one credit per entry (128 after reset and after a flush) and gets one back for every
-``freed_o`` bit, so it writes into an entry in the second cycle after it was freed at the earliest. The
-consumer raises ``rd_class_ready_i`` per class at random, at a rate set per phase. Messages carry a random
-body, a random length and a serial number, so a wrong, lost or doubled entry shows in the data.
+Messages follow the class table of the specification: classes 1, 3 and 5 always carry data, the coherence
+classes carry data at a rate set per phase, and the others never do. Every message has a random body and a
+serial number, placed both in the head and at the start of the data, so a data entry that comes back with the
+wrong head names the message it belongs to.
 
-The reference model is a queue per class. A pick is seen only when its message comes out, so the model runs
-``RxBufRdLat`` cycles behind the ports and keeps the inputs and counts of those cycles in a short history.
-The checks are:
+The reference model is written from the unit contract and is exact to the cycle. It keeps a queue per class,
+makes the read pick of each cycle from the counts at its start (``rd_first_i`` first, then round robin from
+the class above the last pick), and checks in every cycle:
 
-* every ``rd_valid_o`` carries the oldest message of its class, and that class was ready ``RxBufRdLat``
-  cycles before;
-* ``rd_valid_o`` is never high without such a pick;
-* ``freed_o`` has at most one bit set, and there is exactly one pulse per pick, of the same class, in order,
-  between the pick and its delivery;
-* ``used_o`` and every ``class_used_o`` equal the entries written before the cycle minus those picked before
-  it, and ``full_o`` is high exactly at 128;
-* a pick happens in every cycle in which a ready class holds a message written at least three cycles
-  before, and no such class waits more than eight cycles (round robin over nine classes);
-* a flush empties every queue, while picks made before it are still delivered;
-* in reset ``rd_valid_o``, ``freed_o``, ``full_o`` and the counts are zero, and after reset the buffer starts
-  empty with all 128 credits.
+* ``class_heads_o``, ``class_data_o``, ``head_used_o`` and ``data_used_o`` against the model counts;
+* ``freed_head_o`` and ``freed_data_o`` one cycle after each pick, for the picked class only;
+* ``rd_valid_o`` two cycles after each pick and never otherwise, with the oldest message of the picked class,
+  its data for a data message and zero in bits 639:128 otherwise;
+* ``overflow_o`` one cycle after each write that found a store full, such a write being lost.
+
+The writer sees the model after each cycle's pick, so it writes into an entry in the cycle after the read
+that freed it, the earliest the contract allows. It never writes into a full store except in the overflow
+test. Flushes and resets are placed at random, and the write of a flush cycle carries a message that must be
+ignored. In reset every output must be idle and every count zero, and the first cycle after release carries a
+write in the reset test.
 
 .. list-table::
    :header-rows: 1
@@ -272,33 +271,47 @@ The checks are:
      - Figures printed
    * - ``rxbuf_random``
      - 1, 7
-     - eight phases of random write rate, class mix and readiness, then a drain
-     - writes, reads, peak use, write-to-pick and pick-to-``freed_o`` latency
+     - ten phases of random write rate, class mix, data rate, readiness, ``rd_first_i`` and a stalled class,
+       then a drain
+     - writes, data writes, reads, peak use of each store, picks decided by ``rd_first_i``
+   * - ``rxbuf_lists``
+     - 10
+     - six rounds: 200 to 256 messages of all classes interleaved, then each class read alone in a random
+       class order while the others are written
+     - writes, reads, peak use
    * - ``rxbuf_fill``
      - 2
-     - random traffic, then twice a fill to 128 with no class ready and a drain with all ready
-     - cycles to fill and to drain (the drain must take at most 144 cycles)
+     - random traffic, then fills of the head store with data messages, one-slot messages and a mix, each
+       followed by a drain with every class ready (at most 260 cycles)
+     - cycles to fill and to drain
+   * - ``rxbuf_overflow``
+     - 9
+     - four fills, then writes into the full stores, first with no read and then with reads in the same cycles
+     - writes dropped
    * - ``rxbuf_stall``
      - 3
-     - class 8 stalled with about 100 entries while the other classes run 20,000 cycles
+     - class 8 stalled with 200 entries while the other classes run 20,000 cycles
      - entries held by the stalled class, reads of the others (at least 5,000)
    * - ``rxbuf_same_cycle``
      - 4
-     - near-full traffic with every credit reused at once, then one class holding zero to two entries
-     - same-cycle read and write, on the last entry of a class (at least 100), writes with the last credit
+     - near-full traffic with every freed entry written again in the next cycle, then one coherence class
+       holding zero to two entries
+     - same-cycle read and write of a class, on its last entry (at least 100), writes in the cycle after a
+       read freed a full store (at least 100)
    * - ``rxbuf_flush``
      - 5
-     - 40 flushes under random traffic, then a fill to 128
-     - flushes, flushes at more than 96 entries, refill cycles
+     - 60 flushes under random traffic, some right after a pick and some back to back, then a fill
+     - flushes, flushes above 200 entries, flushes in the cycle after a pick (at least 20)
    * - ``rxbuf_free_list``
      - 6
-     - three rounds of 20 random phases (some with a stalled class), each followed by a fill to 128 and a drain
-     - writes, reads, fill and drain cycles per round
+     - three rounds of 20 random phases, each followed by a fill with data messages and one with one-slot
+       messages, which need every entry of each free ring back
+     - fill cycles per round
    * - ``rxbuf_reset``
      - 8
      - 30 resets of 4 cycles under random traffic, each with a write in the first cycle after release, then a
-       fill to 128
-     - resets, writes in a first cycle (at least 30), refill and drain cycles
+       fill
+     - resets, writes in a first cycle (at least 30)
 
 Lane bench
 ~~~~~~~~~~
@@ -432,9 +445,10 @@ Readings of the contracts
 
 Where the contracts leave a cycle open, the benches take the reading below.
 
-* ``freed_o`` may pulse in the pick cycle or up to ``RxBufRdLat`` cycles later. The design pulses it one
-  cycle after the pick.
-* A message written in cycle ``w`` must be pickable from ``w + 3``. The design picks from ``w + 1``.
+* A write that finds a store full is dropped even when a read frees an entry in the same cycle, because a
+  freed entry can be written only from the next cycle.
+* Every count output reads zero while ``rst_ni`` is low, since the stores are empty after reset and the
+  reset is asynchronous.
 * ``tx_nak_req_i`` is a one-cycle request that the lane keeps while hold or a marker is in the way.
 * The marker notice lead is counted in ``lane_tx_o`` cycles, so ``width_cycles`` is needed. The design gives
   one more. If the marker cycle is meant as the accepting cycle whose ready is withheld, the lead would have to
