@@ -154,7 +154,7 @@ otherwise. Slot 7 therefore straddles CRC0.
      - flit kind: 0 payload, 1 idle, 2 control
    * - 2
      - 7:4
-     - credit class
+     - credit code (see Returns under Classes, credits and ordering)
    * - 3
      - 7:0
      - credit count (0 means no credit return)
@@ -300,7 +300,7 @@ Message layouts are given as bit ranges of the message, bit 0 being bit 0 of mes
      - Fields
    * - 0 credit
      - payload flits
-     - bits ``8c+23:8c+16``: credits returned for class ``c``, 0 to 8
+     - bits ``8k+23:8k+16``: credits returned on credit code ``k``, 0 to 11
    * - 1 ping
      - control flits
      - 23:16 tag, 95:32 launch stamp
@@ -323,38 +323,95 @@ wherever an arrival stamp is compared with a launch stamp plus a measured delay.
 Classes, credits and ordering
 -----------------------------
 
-Each die's receive buffer holds 128 messages of any class. A credit is one entry. The sender keeps a mirror of
-the far buffer per class: reserved credits and use of a shared pool under a per-class cap, as advertised by
-the receiving die (registers ``CREDITc`` and ``POOL``). Before the first cold link-up every count is zero and
-nothing is sent. A message takes a reserved credit first and a shared one otherwise. A request-class message
-may take a shared credit only while at least two pool entries are free, so that one further entry always stays
-free for a response (the bubble rule). Response classes are 3, 4 and 8. Credits returned refill the class's
-shared use first and its reservation after. The advertisement (reservations, caps and pool size of the
-receiving die) is sent in the link-up handshake and applied only at a cold link-up. Credits never go negative,
-and the receive buffer never overflows.
+Each die's receive buffer keeps the head of a message apart from its data. The head store holds 256 heads,
+a head being the first slot of a message (message bits 127:0). The data store holds 256 data entries of
+512 bits, each the other four slots of a five-slot message (message bits 639:128). Every message takes one
+head entry. A data message, which is any message longer than one slot, also takes one data entry. W, R and
+stream messages are always data messages, coherence messages are data messages when they carry data, and AW,
+AR and B messages never are.
 
-A credit is owed back when a message is read out of the receive buffer into its port's output queue. Owed
-credits ride in the header of the next payload flit, one class per flit, the class owed most first (ties to
-the lower class), up to 255 at a time. A credit link message carries the owed count of every class, each up to
-255, and is sent in one of two cases:
+Credits come in two kinds, one per store. A head credit stands for one head entry and a data credit for one
+data entry. A message takes one head credit of its class, and a data message also takes one data credit of its
+class. A message is sent only when every credit it needs is available, and it takes them in one cycle. A
+coherence class therefore waits with a data message at its queue head while it has head credits but no data
+credit, even if a message without data stands behind it.
 
-* Spare room. At least two classes are owed, one to four slots of the flit being packed are left, and no class
-  that has a credit has a one-slot message waiting.
-* Urgency. One class owes at least half of what this die advertises for it (reserved plus cap, halved and
-  rounded down, and at least 1), the flit has a free slot, and the message would not take the slot that a
-  waiting five-slot message with a credit needs (5, 10 or 15 slots left).
+The sender keeps a mirror of each far store per class: the free reserved credits and the class's use of that
+store's shared pool under a per-class cap, as advertised by the receiving die (see Arbitration and credits
+under Registers). A message takes a reserved credit of a kind first and a shared one of that kind otherwise. A
+request-class message may take a shared credit of a kind only while at least two shared credits of that kind
+are free, so that one further head entry and one further data entry always stay free for a response (the
+bubble rule). Response classes are 3, 4 and 8. Credits returned refill the class's shared use of that kind
+first and its reservation after. Before the first cold link-up every count is zero and nothing is sent. The
+advertisement is sent in the link-up handshake and applied only at a cold link-up. Credits of either kind never
+go negative, and neither store overflows.
+
+Returns
+~~~~~~~
+
+A credit is owed back when a message is read out of the receive buffer into its port's output queue. The
+receiver keeps twelve owed counters, each named by a credit code.
+
+.. list-table:: Credit codes
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Code
+     - Counter
+   * - 0 to 8
+     - head credits of class ``c`` equal to the code. For classes 1, 3 and 5 every head credit returned also
+       returns one data credit of the same class.
+   * - 9, 10, 11
+     - data credits of coherence classes 6, 7 and 8
+   * - 12 to 15
+     - not used
+
+A coherence message with data therefore owes one credit on the code of its class and one on that code plus 3.
+
+Owed credits ride in the header of the next payload flit, one counter per flit. The header's credit code field
+carries the code and its count field up to 255 credits of that counter. The counter owed most goes first, and
+ties go to the lower code. A credit link message carries the owed count of all twelve counters, each up to 255,
+and is sent in one of two cases:
+
+* Spare room. At least two counters are owed, one to four slots of the flit being packed are left, and no class
+  that has its credits has a one-slot message waiting.
+* Urgency. One counter owes at least half of what this die advertises for its class and kind (reserved plus
+  cap, halved and rounded down, and at least 1), the flit has a free slot, and the message would not take the
+  slot that a waiting five-slot message with its credits needs (5, 10 or 15 slots left).
 
 A link credit message is placed ahead of the data messages. If the flit being packed is handed to the sender
 in the cycle the link message is placed, the message opens the next flit instead.
 
-Order. Within one class and one direction, messages are delivered in the order they were accepted. Between
-classes the order is free, and a test must not assume it. The stream keeps beat order, and the coherence port
-keeps order per class.
+Default configuration and wire delay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Arbitration. Classes that have a message, a credit and room in the flit are served by weighted round robin
-with the weights of ``WEIGHT0`` and ``WEIGHT1``. In one round class ``c`` gets up to its weight of picks, a
-weight of 0 counting as 1, and the round ends when no waiting class has picks left. When the flit being packed
-has no room left, every class with a message and a credit competes for the next flit. One message is taken per
+The link supports a wire delay of up to 40 cycles in each direction, counted from a lane word leaving one die's
+``lane_tx_o`` to its arrival at the other die's ``lane_rx_i``. This covers the range of the time transfer (8 to
+40 cycles). The reset values of the credit registers reserve 4 head credits for every class and 4 data credits
+for each data class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class
+at 128 shared credits of each kind. With both dies at these values and any wire delay up to 40 cycles:
+
+* A class alone reaches its full rate at x16, which is one message per cycle for one-slot messages and three
+  five-slot messages per flit (0.75 per cycle).
+* The three coherence classes together, with one-slot messages, reach one message per cycle at x16 and x8 and
+  15 per flit (0.9375 per cycle) at x4.
+* Isolation. While the output port of one class is held not ready at the far die, every other class keeps at
+  least half the rate it had before that stall, as long as its own sources and port are unchanged.
+
+Order
+~~~~~
+
+Within one class and one direction, messages are delivered in the order they were accepted. Between classes
+the order is free, and a test must not assume it. The stream keeps beat order, and the coherence port keeps
+order per class.
+
+Arbitration
+~~~~~~~~~~~
+
+Classes that have a message, the credits it needs and room in the flit are served by weighted round robin with
+the weights of ``WEIGHT0`` and ``WEIGHT1``. In one round class ``c`` gets up to its weight of picks, a weight
+of 0 counting as 1, and the round ends when no waiting class has picks left. When the flit being packed has no
+room left, every class with a message and its credits competes for the next flit. One message is taken per
 cycle.
 
 Lanes
@@ -493,12 +550,16 @@ payload bits are sent as zero and ignored on receipt.
      - class, 0 to 8
    * -
      -
-     - 31:24
-     - entries reserved for that class
+     - 31
+     - kind, 0 for the head store and 1 for the data store
    * -
      -
-     - 23:16
-     - cap of that class on the shared pool
+     - 30:22
+     - entries of that store reserved for that class
+   * -
+     -
+     - 21:13
+     - cap of that class on the shared pool of that store
    * - 5
      - link-up
      - 35
@@ -509,8 +570,12 @@ payload bits are sent as zero and ignored on receipt.
      - expected sequence, the next payload sequence the sender expects to receive (for replay, later work)
    * -
      -
-     - 26:19
-     - size of the sender's shared pool
+     - 26:18
+     - size of the sender's shared head pool
+   * -
+     -
+     - 17:9
+     - size of the sender's shared data pool
    * - 6
      - retrain
      - none
@@ -599,7 +664,7 @@ A die ignores training messages in disabled, reset and back-off. Otherwise it ta
   equals the own attempt. Such a message also tells the die that the peer holds its request, and a result
   tells it that the peer's lanes send the pattern.
 * Only the first copy of a result and of a link-up message is kept. A credit message replaces the held values
-  of its class.
+  of its class and kind.
 
 Each state sends its messages as one burst. A burst goes out on entry to the state, when its content changes
 (the own result becomes ready, the own receiver locks), and again 256 cycles after the previous burst ended,
@@ -622,7 +687,8 @@ until the state is left.
    * - ping
      - locked, until the die receives a flit-mode marker
    * - link-up
-     - nine credit messages for classes 0 to 8 in order, then the link-up message
+     - eighteen credit messages (head credits of classes 0 to 8 in order, then data credits of classes 0 to
+       8), then the link-up message
    * - up, back-off, disabled
      - nothing
 
@@ -685,7 +751,7 @@ Cold and warm link-up
 ~~~~~~~~~~~~~~~~~~~~~
 
 In link-up each die sends its credit advertisement and the link-up message until it commits. When it holds
-all ten of the peer's messages:
+all nineteen of the peer's messages:
 
 1. The link-up is cold when the own cold flag or the cold bit of the peer's link-up message is set.
 2. At a cold link-up the die drops its transmit queues, flushes its receive buffer, restarts its sequence
@@ -770,7 +836,7 @@ counted once as a CRC error (``CNT_CRC`` and the CRC retrain threshold). Such a 
      - dropped whole, counted as a CRC error
    * - payload flit with a head of class 9 to 14, or of class 15 with an operation other than credit
      - dropped whole, counted as a CRC error
-   * - payload flit whose header credit count is not zero and names a class above 8
+   * - payload flit whose header credit count is not zero and whose credit code is above 11
      - dropped whole, counted as a CRC error
    * - control flit whose slot map does not mark slot 0 as the head of a one-slot message
      - dropped whole, counted as a CRC error
@@ -1022,14 +1088,15 @@ Control and status
      - credit_pending
      - RO
      - 0
-     - A written credit configuration (``CREDITc`` or ``POOL``) differs from the advertised one.
+     - A written credit configuration (``HEAD_CREDITc``, ``DATA_CREDITc`` or ``POOL``) differs from the
+       advertised one.
    * -
      -
-     - 23:16
+     - 24:16
      - rxbuf_used
      - RO
      - 0
-     - Receive buffer entries in use, 0 to 128.
+     - Head store entries in use, 0 to 256.
    * - 0x008
      - LANE_TX
      - 17:0
@@ -1194,17 +1261,19 @@ link is disabled. A zero in ``AM_INTERVAL``, ``PATTERN_WORDS`` bits 15:0, the CR
 Arbitration and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The weights take effect at once. The credit registers describe this die's receive buffer as advertised to the
-peer. A write changes only the pending copy in the low fields. The advertised copy in the high fields is sent
-in the link-up step and used for this die's urgency trigger. It follows the pending copy in every cycle in
-which ``STATUS.up`` is 0, ``STATUS.state`` is not 7 (link-up), and either ``STATUS.cold`` is 1 or the state
-is 0 (disabled). A write therefore never changes live credit state, and a value written while the link is up
-or during a warm retrain stays pending until the next cold link-up, as ``STATUS.credit_pending`` shows.
-Software must keep the sum of the nine reservations and the pool at or below 128.
+The weights take effect at once. The credit registers describe this die's two receive stores as advertised to
+the peer. A write changes only the pending copy (``HEAD_CREDITc``, ``DATA_CREDITc`` and ``POOL``). The
+advertised copy (``HEAD_ACTIVEc``, ``DATA_ACTIVEc`` and ``POOL_ACTIVE``) is sent in the link-up step and used
+for this die's urgency trigger. It follows the pending copy in every cycle in which ``STATUS.up`` is 0,
+``STATUS.state`` is not 7 (link-up), and either ``STATUS.cold`` is 1 or the state is 0 (disabled). A write
+therefore never changes live credit state, and a value written while the link is up or during a warm retrain
+stays pending until the next cold link-up, as ``STATUS.credit_pending`` shows. For each store, software must
+keep the sum of the nine reservations and the pool at or below 256. Classes 0, 2 and 4 carry no data, so their
+data fields read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 12 7 15 7 8 41
+   :widths: 10 14 7 12 7 8 42
 
    * - Address
      - Name
@@ -1227,49 +1296,76 @@ Software must keep the sum of the nine reservations and the pool at or below 128
      - RW
      - 1
      - Arbiter weight of class 8.
-   * - 0x058
-     - POOL
-     - 7:0
-     - pool
-     - RW
-     - 92
-     - Shared entries, pending (128 minus the nine reservations of 4).
-   * -
-     -
-     - 15:8
-     - active_pool
-     - RO
-     - 92
-     - Shared entries as advertised.
-   * - 0x060 + 4c
-     - CREDITc (c = 0 to 8)
-     - 7:0
+   * - 0x300 + 16c
+     - HEAD_CREDITc (c = 0 to 8)
+     - 8:0
      - reserved
      - RW
      - 4
-     - Entries reserved for class ``c``, pending.
+     - Head entries reserved for class ``c``, pending.
    * -
      -
-     - 15:8
+     - 24:16
      - cap
      - RW
-     - 92
-     - Most shared entries class ``c`` may hold, pending. The reset value is the whole pool, because one class
-       at full rate on long wires needs about 95 entries.
-   * -
-     -
-     - 23:16
-     - active_reserved
-     - RO
+     - 128
+     - Most shared head entries class ``c`` may hold, pending.
+   * - 0x304 + 16c
+     - DATA_CREDITc (c = 0 to 8)
+     - 8:0
+     - reserved
+     - RW
      - 4
-     - Reserved entries as advertised.
+     - Data entries reserved for class ``c``, pending. Read-only zero for classes 0, 2 and 4.
    * -
      -
-     - 31:24
-     - active_cap
+     - 24:16
+     - cap
+     - RW
+     - 128
+     - Most shared data entries class ``c`` may hold, pending. Read-only zero for classes 0, 2 and 4.
+   * - 0x308 + 16c
+     - HEAD_ACTIVEc (c = 0 to 8)
+     - 8:0, 24:16
+     - reserved, cap
      - RO
-     - 92
-     - Cap as advertised.
+     - 4, 128
+     - ``HEAD_CREDITc`` as advertised.
+   * - 0x30C + 16c
+     - DATA_ACTIVEc (c = 0 to 8)
+     - 8:0, 24:16
+     - reserved, cap
+     - RO
+     - 4, 128
+     - ``DATA_CREDITc`` as advertised (zero for classes 0, 2 and 4).
+   * - 0x390
+     - POOL
+     - 8:0
+     - head_pool
+     - RW
+     - 220
+     - Shared head entries, pending (256 minus nine reservations of 4).
+   * -
+     -
+     - 24:16
+     - data_pool
+     - RW
+     - 232
+     - Shared data entries, pending (256 minus six reservations of 4).
+   * - 0x394
+     - POOL_ACTIVE
+     - 8:0, 24:16
+     - head_pool, data_pool
+     - RO
+     - 220, 232
+     - ``POOL`` as advertised.
+   * - 0x398
+     - DATA_USED
+     - 8:0
+     - data_used
+     - RO
+     - 0
+     - Data store entries in use, 0 to 256.
 
 Error counters
 ~~~~~~~~~~~~~~
@@ -1366,8 +1462,8 @@ and follows the event by two cycles.
      - rxbuf_overflow
      - W1C
      - 0
-     - A message arrived at a full receive buffer and was dropped (only possible if the peer breaks its
-       credits).
+     - A message arrived while the head store was full, or a data message while the data store was full, and
+       was dropped (only possible if the peer breaks its credits).
    * -
      -
      - 2

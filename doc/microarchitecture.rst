@@ -211,10 +211,10 @@ ag_train
 The state register, the 8-bit attempt number, the cold flag, a 4-bit count of failed trainings and a 20-bit
 saturating step timer make up the control state. Received messages are qualified against the held peer
 attempt and the own attempt in the cycle in which ``ag_train_sb`` presents them. The peer's request, result
-mask, locked message, nine credit messages and link-up message are held in flops until the next entry to
+mask, locked message, eighteen credit messages and link-up message are held in flops until the next entry to
 request.
 
-Each state sends one burst of messages. A 4-bit burst index walks the messages of the burst, one per cycle in
+Each state sends one burst of messages. A 5-bit burst index walks the messages of the burst, one per cycle in
 which the sideband takes a message, and a 9-bit counter restarts the burst 256 cycles after it ended. The
 burst also restarts on entry to a state and when the own result or the own lock appears. A retrain started by
 this die is remembered with the old attempt and echo and sent once at the head of the request burst.
@@ -432,49 +432,162 @@ ag_arb and ag_rxbuf
    * - Module
      - Job
    * - ``ag_arb``
-     - output stage towards ``ag_flit``, link credit message policy, pick order
+     - output stage towards ``ag_flit``, credit kinds a queued message needs, link credit message policy, pick
+       order
    * - ``ag_credit_tx``
-     - sender mirror of the far buffer (reservations, shared pool, caps, bubble rule)
+     - sender mirror of one far store (reservations, shared pool, caps, bubble rule), instantiated once per
+       kind
    * - ``ag_credit_rx``
-     - credits owed to the peer, header return and link credit message contents
+     - the twelve owed counters, header return and link credit message contents
    * - ``ag_wrr``
      - weighted round robin over the data classes
    * - ``ag_rxbuf``
-     - 128-entry shared receive buffer, one linked list per class
+     - receive buffer, a head store with one linked list per class and a data store
 
 Receive buffer
 ~~~~~~~~~~~~~~
 
-The buffer holds 128 messages of 640 bits in one ``ag_ram_1r1w``. A ring of 128 free entry numbers with head
-and tail pointers, head, tail and count per class, and a 7-bit next pointer per entry are flops. A write takes
-the entry at the free ring head and appends it to its class list. A read takes the head entry of the picked
-class and returns it to the free ring in the same cycle, so a write can reuse it from the next cycle on and the
-RAM never sees a read and a write of one address. One write and one read happen every cycle.
+The head store is a 256 x 128 ``ag_ram_1r1w`` (four ``fakeregfile_128x64``, two deep and two wide) and the
+data store a 256 x 512 ``ag_ram_1r1w`` (sixteen macros, two deep and eight wide). Everything else is flops:
 
-Reads go round robin over the classes that hold a message and whose ``rx_class_ready_i`` is set.
-``cold_start_i`` flushes the buffer, and reads picked before the flush still complete with their ``freed_o``
-pulse. A message that arrives at a full buffer is dropped and ``rxbuf_overflow_o`` pulses one cycle later.
+* a free ring of 256 head entry numbers and one of 256 data entry numbers, each with head and tail pointers,
+* per class the head entry, tail entry and head count of its list, the data count, and the data pointer and
+  data flag of the entry at the head of the list,
+* per head entry the next head entry of its list, together with that next entry's data pointer and data flag.
+
+Keeping the data pointer of the next entry beside the link, rather than each entry's own, means that the read
+addresses of both RAMs come straight from per-class flops. The read pick then drives both RAMs through one
+nine-way mux, and the 256-way muxes sit only on the path that advances the list head.
+
+A write takes the entry at the head of the head free ring and, for a data message, the entry at the head of
+the data free ring. The head RAM gets message bits 127:0 and the data RAM bits 639:128 in the same cycle, and
+the new entry is linked behind its class's tail. A read takes the head entry of the picked class, reads both
+RAMs in the same cycle, and pushes the head entry and its data entry (if any) onto the free rings at once. A
+freed entry can be written again from the next cycle, so the RAMs never see a read and a write of one address.
+One write and one read take place every cycle, and the read latency is the same for every class.
+
+Unit contract
+~~~~~~~~~~~~~
+
+This is what the ``ag_rxbuf`` testbench may rely on. Sizes and ``RxBufRdLat`` come from ``ag_pkg``.
+
+.. list-table:: ``ag_rxbuf`` ports
+   :header-rows: 1
+   :widths: 24 8 16 52
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, asynchronous active-low reset
+   * - ``flush_i``
+     - in
+     - logic
+     - empty both stores (cold start)
+   * - ``wr_valid_i``
+     - in
+     - logic
+     - write one message this cycle
+   * - ``wr_msg_i``
+     - in
+     - ``msg_t``
+     - the message, class in bits 3:0 and length in slots in bits 6:4
+   * - ``rd_class_ready_i``
+     - in
+     - 9 bits
+     - class ``c`` may be read this cycle
+   * - ``rd_first_i``
+     - in
+     - 9 bits
+     - classes read ahead of the round robin (deterministic stream release)
+   * - ``rd_valid_o``
+     - out
+     - logic
+     - ``rd_msg_o`` holds a message read out
+   * - ``rd_msg_o``
+     - out
+     - ``msg_t``
+     - the whole message, bits 639:128 zero for a one-slot message
+   * - ``freed_head_o``
+     - out
+     - 9 bits
+     - pulse, a read of class ``c`` freed a head entry
+   * - ``freed_data_o``
+     - out
+     - 9 bits
+     - pulse, a read of class ``c`` freed a data entry
+   * - ``head_used_o``, ``data_used_o``
+     - out
+     - 9 bits each
+     - entries in use in each store, 0 to 256
+   * - ``class_heads_o``, ``class_data_o``
+     - out
+     - 9 x 9 bits each
+     - entries of each store held by class ``c``
+   * - ``overflow_o``
+     - out
+     - logic
+     - pulse, a write was dropped because a store was full
+
+Rules:
+
+* Counts. All counts and the used outputs are registered. A write in cycle ``t`` counts from cycle ``t + 1``,
+  and a read picked in cycle ``t`` leaves the counts from cycle ``t + 1``. ``head_used_o`` equals the sum of
+  ``class_heads_o`` and ``data_used_o`` the sum of ``class_data_o`` in every cycle.
+* Writes. A message of class 0 to 8 is written when ``wr_valid_i`` is high and ``flush_i`` is low. A message
+  longer than one slot is a data message and takes one data entry besides its head entry. A write that finds
+  the head store full, or a data message that finds the data store full, is dropped whole and
+  ``overflow_o`` pulses in the next cycle. Writes of class 9 to 15 are not allowed (an assertion fires).
+* Read pick. In each cycle without ``flush_i`` one class is picked among those with ``class_heads_o`` nonzero
+  and ``rd_class_ready_i`` set. If any such class has ``rd_first_i`` set, the pick is made among those only.
+  Within the chosen set the pick is round robin: the first class above the last class picked, wrapping from 8
+  to 0. The pointer starts at class 8 after reset and after a flush, so class 0 comes first.
+* Read timing. A read picked in cycle ``t`` gives ``freed_head_o`` (and ``freed_data_o`` for a data message)
+  for its class in cycle ``t + 1`` and ``rd_valid_o`` with the message in cycle ``t + 2`` (``RxBufRdLat``).
+  ``rd_valid_o`` is high for exactly one cycle per read. A message written in cycle ``t`` can be picked from
+  cycle ``t + 1`` on.
+* Order. Each class delivers its messages in the order they were written, whatever the other classes do.
+* Flush. In a cycle with ``flush_i`` high the write is ignored and no read is picked. From the next cycle both
+  stores are empty. Reads picked before the flush still complete, with their freed pulses and ``rd_valid_o``.
+* Reset. After reset both stores are empty. ``rd_msg_o`` is undefined while ``rd_valid_o`` is low.
+
+Assertions in the unit: known write class and length, occupancy of each store equal to the sum of its class
+counts and to its size less its free ring span, class counts within the store size, a one-hot read pick of a
+non-empty ready class, no read and write of one entry in either RAM, a data flag exactly for the data
+messages, read data two cycles after the pick, one-hot freed pulses, a data pulse only with a head pulse of the
+same class.
 
 Credits and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The mirror keeps per class the free reserved credits and the shared entries in use, and the free entries of
-the pool. It is loaded from ``peer_adv_i`` at the cold start. Header and link returns may arrive together and
-are added per class after one register stage. To keep the pool and cap compares off the arbiter path, the
-mirror registers flags of its refilled state (reserved at least one and two, shared use one and two below the
-cap, pool free at least one, two and three). The next cycle combines them with the class and kind of the one
-message taken in between. The result is exact, and an assertion compares it every cycle with the direct
-formula, so a class with credits can send in every cycle.
+``ag_credit_tx`` mirrors one far store. ``ag_arb`` instantiates it twice, for head credits and for data
+credits. Each keeps per class the free reserved credits and the shared entries in use, and the free entries
+of the pool, all 9 bits wide. It is loaded from its half of ``peer_adv_i`` at the cold start. ``ag_arb``
+splits the returns by kind before they reach the mirrors: header code ``c`` below 9 returns head credits of
+class ``c`` and, for classes 1, 3 and 5, as many data credits, and codes 9 to 11 return data credits of
+classes 6 to 8. The link credit message adds its twelve counts in the same way. Header and link returns may
+arrive together and are added per class after one register stage.
+
+To keep the pool and cap compares off the arbiter path, each mirror registers flags of its refilled state
+(reserved at least one and two, shared use one and two below the cap, pool free at least one, two and three).
+The next cycle combines them with the class of the one message taken in between from that store. The result
+is exact, and an assertion compares it every cycle with the direct formula, so a class with credits can send
+in every cycle. ``ag_arb`` makes a class eligible when its head credit is available and, if its queued
+message is longer than one slot, its data credit too. A data take goes to the data mirror only for such
+messages.
 
 ``ag_arb`` has one registered output stage, loaded whenever it is empty or being taken. The room it plans with
 is the packer's free slots less the message being taken (free-after). A class is a candidate when its queue
-head is valid, it has a credit and its message fits the free-after room. With no room left every class with a
-message and a credit is a candidate for the next flit. The link credit message is picked first when its policy
-allows, and the weighted round robin serves the rest. The round robin gives class ``c`` up to its weight of
-picks per round and moves its pointer past every grant, so classes interleave within a round.
+head is valid, it has the credits it needs and its message fits the free-after room. With no room left every
+class with a message and its credits is a candidate for the next flit. The link credit message is picked first
+when its policy allows, and the weighted round robin serves the rest. The round robin gives class ``c`` up to
+its weight of picks per round and moves its pointer past every grant, so classes interleave within a round.
 
-Owed counts are 9 bits per class and rise two cycles after a read is picked. The header return (most owed
-class, ties to the lower class, at most 255) and both link message triggers are registered from the previous
+Owed counts are 9 bits per credit code and rise two cycles after a read is picked. The header return (most owed
+code, ties to the lower code, at most 255) and both link message triggers are registered from the previous
 cycle's counts and held low for one cycle after any decrease, so a registered count is never above what is
 owed. A header take while the return is invalid carries nothing.
 
@@ -503,37 +616,40 @@ leave once per cycle. With ``pick_valid_o`` and ``pick_ready_o`` it forms the on
 unit boundaries, from the packer's free-slot register through the room and fit checks and the round robin into
 the pop of the ``ag_proto`` queues.
 
-A class runs at full rate only while its credits cover the credit round trip, from the pick to the cycle the
-returned credit can be used again. At x4 that round trip is long, because a flit takes 16 cycles to send,
-is chosen 10 cycles before its launch and is collected and checked whole before any message or header credit
-in it is used, in both directions. In the ``rate_x4`` run (seed 43, one-way delay 41 cycles) we measured the
-outstanding credits of the three coherence classes every cycle. They averaged 100 of the 104 that the default
-registers give these classes (three reservations of 4 and the pool of 92), and by Little's law the round trip
-was 180 cycles: 84 from the pick to the far buffer, under 1 in the buffer, 27 owed at the far die and 69 on
-the way back. This allows 104 / 180 = 0.58 messages per cycle, and the run reached 0.55. Even with no owed wait
-the 153 cycles left would need about 143 entries for the three classes, plus the reservations of the six idle
-classes, so the x4 one-slot rate of the rate table is out of reach of a 128-entry buffer at this delay. The
-queues never ran dry and the buffer and output FIFOs never held a class back in that run.
+Sizing
+~~~~~~
 
-Assertions: in ``ag_rxbuf`` no write while full, known class and length of written messages, occupancy equal
-to the sum of the class counts, free ring span equal to the free count, a one-hot read pick of a non-empty
-ready class, read and write never on one entry, read data two cycles after the pick, one-hot ``freed_o``. In
-``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula, reservation, cap
-and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after a shared request
-take, no take during a load. In ``ag_credit_rx`` the header count within the owed count and of a class 0 to 8,
-no owed counter saturation. In ``ag_wrr`` a one-hot grant only to a requester and a grant whenever there is a
-request. In ``ag_arb`` no receive overflow, a pick only while the link is up and the message fits, the stage
-held until taken, one-hot ``tx_ready_o`` only with ``tx_valid_i``, queue heads of the right class and length,
-and a link message only with room.
+A class runs at full rate only while its credits cover the credit round trip, from the pick to the cycle the
+returned credit can be used again. Before the stores were split, a ``rate_x4`` run at a one-way delay of 41
+cycles showed a round trip of 180 cycles at x4 (84 from the pick to the far buffer, under 1 in the buffer, 27
+owed at the far die and 69 on the way back), which three one-slot classes could not cover from 128 five-slot
+entries. At x16 the same path is shorter by the flit time in each serialization and collection, about 115
+cycles at 40-cycle wires.
+
+We size the defaults on these figures, with L the round trip:
+
+* A one-slot class alone at x16 needs about L head credits and a data class alone about 0.75 L of each kind.
+  Reserved 4 plus a cap of 128 gives 132, which covers a round trip up to 132 cycles.
+* The three coherence classes at x4 need about 0.94 x 180, so 170 head credits, out of up to 232 (the head pool
+  and their reservations).
+* A stalled class holds at most 132 entries of each store, which leaves 92 head and 104 data entries of the
+  pools. A single running class can then hold 95 head and 107 data entries (one less for a request class,
+  because of the bubble), and several running classes hold more. A class that ran at rate r before the stall
+  needs r L / 2 entries to keep half of it. That is at most 66 for a class alone, because r L never exceeded
+  its 132 credits, and about 90 for the three coherence classes together at x4.
+
+Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
+reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after
+a shared request take, no take during a load. In ``ag_credit_rx`` the header count within the owed count and
+of a code 0 to 11, no owed counter saturation. In ``ag_wrr`` a one-hot grant only to a requester and a grant
+whenever there is a request. In ``ag_arb`` no store overflow, a pick only while the link is up and the message
+fits, the stage held until taken, one-hot ``tx_ready_o`` only with ``tx_valid_i``, queue heads of the right
+class and length, a data take only for a message longer than one slot, and a link message only with room.
 
 Later work: the deterministic stream share fits in as a further tier between the link message and the round
-robin, with its own candidate mask (stream class, credit, room in the share) and a share counter per flit. The
-stage, credit and owed logic need no change for it.
-
-Timing: a pre-layout estimate of ``ag_arb`` alone (Yosys mapping to ASAP7 RVT slow-corner cells, about 25,000
-cells with the RAM macros as black boxes, OpenROAD buffering on a wire-load guess, OpenSTA at 3.125 ns with
-600 ps port budgets) met timing with at least 860 ps of slack. The worst path is the combinational grant path
-above.
+robin, with its own candidate mask (stream class, credit, room in the share) and a share counter per flit.
+Its release pulls enter the buffer through ``rd_first_i``. The stage, credit and owed logic need no change for
+it.
 
 ag_proto
 --------
