@@ -20,7 +20,8 @@ package ag_pkg;
   localparam int unsigned MaxMsgSlots = 5;
   localparam int unsigned MsgW = 640;
   localparam int unsigned SeqW = 8;
-  localparam int unsigned CreditW = 8;
+  localparam int unsigned CreditW = 8;  // credit count of a header or link message
+  localparam int unsigned CreditReturnW = CreditW + 1;  // header plus link message in one cycle
   localparam int unsigned StampW = 64;
 
   // byte offsets inside a flit
@@ -56,6 +57,16 @@ package ag_pkg;
 
   // response classes may use the last shared entry, requests may not
   localparam logic [NumClasses-1:0] ResponseClasses = 9'b1_0001_1000;
+  // classes whose messages may carry data, and those whose messages always do
+  localparam logic [NumClasses-1:0] DataClasses = 9'b1_1110_1010;
+  localparam logic [NumClasses-1:0] AlwaysDataClasses = 9'b0_0010_1010;
+
+  // CREDIT CODES
+  // codes 0 to 8 return head credits of that class, 9 to 11 data credits of classes 6 to 8
+  localparam int unsigned NumCreditCodes = 12;
+  localparam int unsigned DataCodeBase = 9;
+  localparam int unsigned DataCodeClass = 6;  // class of code DataCodeBase
+  typedef logic [ClassW-1:0] credit_code_t;
 
   // slots per message of each class (data messages take five)
   localparam logic [2:0] LenAddr = 3'd1;
@@ -179,13 +190,13 @@ package ag_pkg;
     LINK_SYNC_ACK = 8'd4
   } link_op_e;
 
-  // credit counts for every class, one slot
+  // credit counts for every credit code, one slot
   typedef struct packed {
-    logic [511:0]                          pad;
-    logic [39:0]                           rsvd;
-    logic [NumClasses-1:0][CreditW-1:0]    count;
-    link_op_e                              op;
-    msg_head_t                             head;
+    logic [511:0]                           pad;
+    logic [15:0]                            rsvd;
+    logic [NumCreditCodes-1:0][CreditW-1:0] count;
+    link_op_e                               op;
+    msg_head_t                              head;
   } link_credit_msg_t;
 
   // control messages, one slot. The sender's ag_flit writes the launch stamp.
@@ -257,17 +268,32 @@ package ag_pkg;
     logic [7:0]  crc;
   } sb_msg_t;
 
+  // RECEIVE STORES
+  // the head store and the data store have the same depth
+  localparam int unsigned RxBufDepth = 256;
+  localparam int unsigned RxBufAw = 8;
+  localparam int unsigned CreditCountW = RxBufAw + 1;  // 0 to 256
+  localparam int unsigned DataW = MsgW - SlotW;
+
   // CREDIT ADVERTISEMENT
+  typedef logic [CreditCountW-1:0] credit_count_t;
+
   typedef struct packed {
-    logic [NumClasses-1:0][CreditW-1:0] reserved;
-    logic [NumClasses-1:0][CreditW-1:0] cap;
-    logic [CreditW-1:0]                 pool;
+    credit_count_t [NumClasses-1:0] reserved;
+    credit_count_t [NumClasses-1:0] cap;
+    credit_count_t                  pool;
+  } kind_adv_t;
+
+  typedef struct packed {
+    kind_adv_t head;
+    kind_adv_t data;
   } credit_adv_t;
 
-  localparam int unsigned RxBufDepth = 128;
-  localparam int unsigned RxBufAw = 7;
-  localparam logic [CreditW-1:0] DefReserved = 8'd4;
-  localparam logic [CreditW-1:0] DefCap = 8'd92;  // the whole pool: one class at full rate on long wires needs about 95 entries
+  localparam credit_count_t DefReserved = 9'd4;
+  localparam credit_count_t DefCap = 9'd128;  // a class alone at full rate on 40-cycle wires at x16
+  localparam credit_count_t DefHeadPool = credit_count_t'(RxBufDepth - NumClasses * 32'(DefReserved));
+  localparam int unsigned NumDataClasses = $countones(DataClasses);
+  localparam credit_count_t DefDataPool = credit_count_t'(RxBufDepth - NumDataClasses * 32'(DefReserved));
 
   // LINK STATES
   typedef enum logic [3:0] {
@@ -305,8 +331,6 @@ package ag_pkg;
   localparam logic [11:0] RegReplayTimeout = 12'h04C;
   localparam logic [11:0] RegWeight0 = 12'h050;  // classes 0 to 7, 4 bits each
   localparam logic [11:0] RegWeight1 = 12'h054;  // class 8
-  localparam logic [11:0] RegPool = 12'h058;
-  localparam logic [11:0] RegCredit0 = 12'h060;  // class c at 0x060 + 4c
   localparam logic [11:0] RegCntCrc = 12'h100;
   localparam logic [11:0] RegCntRetrain = 12'h104;
   localparam logic [11:0] RegCntTrainFail = 12'h108;
@@ -326,6 +350,10 @@ package ag_pkg;
   localparam logic [11:0] RegMboxRxLo = 12'h218;
   localparam logic [11:0] RegMboxRxHi = 12'h21C;
   localparam logic [11:0] RegMboxStatus = 12'h220;
+  localparam logic [11:0] RegCredit0 = 12'h300;  // class c at 0x300 + 16c: head, data, head active, data active
+  localparam logic [11:0] RegPool = 12'h390;
+  localparam logic [11:0] RegPoolActive = 12'h394;
+  localparam logic [11:0] RegDataUsed = 12'h398;
   localparam logic [11:0] RegId = 12'hFFC;
 
   localparam logic [31:0] IdValue = 32'h4147_0100;

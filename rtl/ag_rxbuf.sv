@@ -1,71 +1,93 @@
-// Shared receive buffer with one linked list per class and a free list.
+// Receive buffer: a head store with one linked list per class and a data store, each with its own free ring.
 module ag_rxbuf
   import ag_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic flush_i, // every entry free
+    input logic flush_i, // both stores empty from the next cycle
 
-    input  logic wr_valid_i,  // class from the message head
-    input  msg_t wr_msg_i,
-    output logic full_o,
+    input logic wr_valid_i,  // class and length from the message head
+    input msg_t wr_msg_i,
 
     input  logic [NumClasses-1:0] rd_class_ready_i,
+    input  logic [NumClasses-1:0] rd_first_i,        // read ahead of the round robin
     output logic                  rd_valid_o,        // RxBufRdLat after the pick
     output msg_t                  rd_msg_o,
-    output logic [NumClasses-1:0] freed_o,           // pulse: an entry of this class was read
+    output logic [NumClasses-1:0] freed_head_o,      // pulse, the cycle after the pick
+    output logic [NumClasses-1:0] freed_data_o,
 
-    output logic [     RxBufAw:0]            used_o,
-    output logic [NumClasses-1:0][RxBufAw:0] class_used_o
+    output logic          [CreditCountW-1:0] head_used_o,
+    output logic          [CreditCountW-1:0] data_used_o,
+    output credit_count_t [  NumClasses-1:0] class_heads_o,
+    output credit_count_t [  NumClasses-1:0] class_data_o,
+    output logic                             overflow_o
 );
 
   `include "ag_assert.svh"
 
   typedef logic [RxBufAw-1:0] entry_t;
-  typedef logic [RxBufAw:0] count_t;
+  typedef logic [CreditCountW-1:0] count_t;
   typedef logic [NumClasses-1:0] class_vec_t;
+  typedef logic [DataW-1:0] data_t;
+  typedef logic [SlotW-1:0] head_t;
 
   localparam count_t Depth = count_t'(RxBufDepth);
 
-  // STATE
-  entry_t     [RxBufDepth-1:0] free_q;  // free entry ring
-  entry_t     [RxBufDepth-1:0] free_d;
-  entry_t                      free_head_q;
-  entry_t                      free_head_d;
-  entry_t                      free_tail_q;
-  entry_t                      free_tail_d;
-  count_t                      used_q;
-  count_t                      used_d;
+  // FREE RINGS
+  entry_t     [RxBufDepth-1:0] head_free_q;
+  entry_t                      head_free_rd_q;
+  entry_t                      head_free_wr_q;
+  count_t                      head_used_q;
+  entry_t     [RxBufDepth-1:0] data_free_q;
+  entry_t                      data_free_rd_q;
+  entry_t                      data_free_wr_q;
+  count_t                      data_used_q;
 
-  entry_t     [RxBufDepth-1:0] next_q;  // link of every entry
-  entry_t     [RxBufDepth-1:0] next_d;
-  entry_t     [NumClasses-1:0] head_q;
-  entry_t     [NumClasses-1:0] head_d;
-  entry_t     [NumClasses-1:0] tail_q;
-  entry_t     [NumClasses-1:0] tail_d;
-  count_t     [NumClasses-1:0] count_q;
-  count_t     [NumClasses-1:0] count_d;
+  // LINKS
+  // Each entry keeps the number of the next entry of its list, and that entry's data pointer and flag.
+  entry_t     [RxBufDepth-1:0] next_q;
+  entry_t     [RxBufDepth-1:0] next_data_q;
+  logic       [RxBufDepth-1:0] next_has_data_q;
 
-  class_vec_t                  rr_mask_q;  // classes after the last one read
+  // CLASS LISTS
+  entry_t     [NumClasses-1:0] first_q;
+  entry_t     [NumClasses-1:0] first_d;
+  entry_t     [NumClasses-1:0] first_data_q;  // data entry of the list head
+  entry_t     [NumClasses-1:0] first_data_d;
+  class_vec_t                  first_has_data_q;
+  class_vec_t                  first_has_data_d;
+  entry_t     [NumClasses-1:0] last_q;
+  entry_t     [NumClasses-1:0] last_d;
+  count_t     [NumClasses-1:0] heads_q;
+  count_t     [NumClasses-1:0] heads_d;
+  count_t     [NumClasses-1:0] datas_q;
+  count_t     [NumClasses-1:0] datas_d;
+  class_vec_t                  rr_mask_q;  // classes above the last one read
   class_vec_t                  rr_mask_d;
-  logic                        rd_issue_q;
-  logic                        rd_valid_q;
-  msg_t                        rd_msg_q;
-  class_vec_t                  freed_q;
 
   // WRITE SIDE
   // verilator lint_off UNUSEDSIGNAL
   msg_head_t                   wr_head;  // reserved bit unused
   // verilator lint_on UNUSEDSIGNAL
   logic                        wr_class_ok;
+  logic                        wr_is_data;
+  logic                        wr_room;
   logic                        wr_en;
+  logic                        wr_data_en;
+  logic                        wr_drop;
   entry_t                      wr_entry;
+  entry_t                      wr_data_entry;
   class_vec_t                  wr_hit;
 
-  assign wr_head     = msg_head_t'(wr_msg_i[$bits(msg_head_t)-1:0]);
-  assign wr_class_ok = 32'(wr_head.cls) < NumClasses;
-  assign wr_en       = wr_valid_i && !flush_i && !full_o && wr_class_ok;
-  assign wr_entry    = free_q[free_head_q];
+  assign wr_head       = msg_head_t'(wr_msg_i[$bits(msg_head_t)-1:0]);
+  assign wr_class_ok   = 32'(wr_head.cls) < NumClasses;
+  assign wr_is_data    = wr_head.len > 3'd1;
+  assign wr_room       = (head_used_q != Depth) && (!wr_is_data || data_used_q != Depth);
+  assign wr_en         = wr_valid_i && !flush_i && wr_class_ok && wr_room;
+  assign wr_data_en    = wr_en && wr_is_data;
+  assign wr_drop       = wr_valid_i && !flush_i && !wr_room;
+  assign wr_entry      = head_free_q[head_free_rd_q];
+  assign wr_data_entry = data_free_q[data_free_rd_q];
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
@@ -75,31 +97,48 @@ module ag_rxbuf
 
   // READ PICK
   class_vec_t rd_request;
-  class_vec_t rd_upper;
+  class_vec_t rd_urgent;
   class_vec_t rd_pool;
+  class_vec_t rd_upper;
   class_vec_t rd_grant;
   logic       rd_en;
+  logic       rd_has_data;
+  logic       rd_data_en;
   entry_t     rd_entry;
+  entry_t     rd_data_entry;
   entry_t     rd_next;
+  entry_t     rd_next_data;
+  logic       rd_next_has_data;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      rd_request[c] = (count_q[c] != '0) && rd_class_ready_i[c] && !flush_i;
+      rd_request[c] = (heads_q[c] != '0) && rd_class_ready_i[c] && !flush_i;
     end
-    rd_upper = rd_request & rr_mask_q;
-    rd_pool  = (rd_upper != '0) ? rd_upper : rd_request;
-    rd_grant = rd_pool & (~rd_pool + class_vec_t'(1));
-    rd_en    = rd_grant != '0;
+    rd_urgent = rd_request & rd_first_i;
+    rd_pool   = (rd_urgent != '0) ? rd_urgent : rd_request;
+    rd_upper  = rd_pool & rr_mask_q;
+    if (rd_upper != '0) begin
+      rd_grant = rd_upper & (~rd_upper + class_vec_t'(1));
+    end else begin
+      rd_grant = rd_pool & (~rd_pool + class_vec_t'(1));
+    end
+    rd_en         = rd_grant != '0;
 
-    rd_entry = '0;
+    rd_entry      = '0;
+    rd_data_entry = '0;
+    rd_has_data   = 1'b0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (rd_grant[c]) begin
-        rd_entry = head_q[c];
-      end
+      rd_entry      = rd_entry | (rd_grant[c] ? first_q[c] : '0);
+      rd_data_entry = rd_data_entry | (rd_grant[c] ? first_data_q[c] : '0);
+      rd_has_data   = rd_has_data | (rd_grant[c] && first_has_data_q[c]);
     end
-    rd_next   = next_q[rd_entry];
+    rd_data_en       = rd_en && rd_has_data;
 
-    rr_mask_d = rr_mask_q;
+    rd_next          = next_q[rd_entry];
+    rd_next_data     = next_data_q[rd_entry];
+    rd_next_has_data = next_has_data_q[rd_entry];
+
+    rr_mask_d        = rr_mask_q;
     if (rd_en) begin
       rr_mask_d = ~(rd_grant | (rd_grant - class_vec_t'(1)));
     end
@@ -107,165 +146,275 @@ module ag_rxbuf
 
   // LIST UPDATE
   always_comb begin
-    head_d  = head_q;
-    tail_d  = tail_q;
-    count_d = count_q;
-    next_d  = next_q;
+    first_d          = first_q;
+    first_data_d     = first_data_q;
+    first_has_data_d = first_has_data_q;
+    last_d           = last_q;
 
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      count_d[c] = count_q[c] + count_t'(wr_hit[c]) - count_t'(rd_grant[c]);
+      heads_d[c] = heads_q[c] + count_t'(wr_hit[c]) - count_t'(rd_grant[c]);
+      datas_d[c] = datas_q[c] + count_t'(wr_hit[c] && wr_is_data)
+                 - count_t'(rd_grant[c] && rd_has_data);
 
       if (wr_hit[c]) begin
-        tail_d[c] = wr_entry;
-        if (count_q[c] != '0) begin
-          next_d[tail_q[c]] = wr_entry;
-        end
+        last_d[c] = wr_entry;
       end
 
       // An append to a list whose last entry is read in the same cycle becomes the new head.
-      if (wr_hit[c] && (count_q[c] == '0 || (count_q[c] == count_t'(1) && rd_grant[c]))) begin
-        head_d[c] = wr_entry;
+      if (wr_hit[c] && (heads_q[c] == '0 || (heads_q[c] == count_t'(1) && rd_grant[c]))) begin
+        first_d[c]          = wr_entry;
+        first_data_d[c]     = wr_data_entry;
+        first_has_data_d[c] = wr_is_data;
       end else if (rd_grant[c]) begin
-        head_d[c] = rd_next;
+        first_d[c]          = rd_next;
+        first_data_d[c]     = rd_next_data;
+        first_has_data_d[c] = rd_next_has_data;
       end
     end
   end
 
-  // FREE LIST UPDATE
+  // The link is written into the old tail of the class, if its list is not empty.
+  logic   link_en;
+  entry_t link_entry;
+
   always_comb begin
-    free_d      = free_q;
-    free_head_d = free_head_q;
-    free_tail_d = free_tail_q;
-
-    if (wr_en) begin
-      free_head_d = free_head_q + entry_t'(1);
+    link_en    = 1'b0;
+    link_entry = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (wr_hit[c] && heads_q[c] != '0) begin
+        link_en    = 1'b1;
+        link_entry = last_q[c];
+      end
     end
-    if (rd_en) begin
-      free_d[free_tail_q] = rd_entry;
-      free_tail_d         = free_tail_q + entry_t'(1);
-    end
-
-    used_d = used_q + count_t'(wr_en) - count_t'(rd_en);
   end
 
-  // REGISTERS
+  // LIST REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q          <= '0;
+      first_data_q     <= '0;
+      first_has_data_q <= '0;
+      last_q           <= '0;
+      heads_q          <= '0;
+      datas_q          <= '0;
+      rr_mask_q        <= '0;
+    end else if (flush_i) begin
+      heads_q   <= '0;
+      datas_q   <= '0;
+      rr_mask_q <= '0;
+    end else begin
+      first_q          <= first_d;
+      first_data_q     <= first_data_d;
+      first_has_data_q <= first_has_data_d;
+      last_q           <= last_d;
+      heads_q          <= heads_d;
+      datas_q          <= datas_d;
+      rr_mask_q        <= rr_mask_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q          <= '0;
+      next_data_q     <= '0;
+      next_has_data_q <= '0;
+    end else if (link_en && !flush_i) begin
+      next_q[link_entry]          <= wr_entry;
+      next_data_q[link_entry]     <= wr_data_entry;
+      next_has_data_q[link_entry] <= wr_is_data;
+    end
+  end
+
+  // FREE RING REGISTERS
+  // A read returns its entries to the rings in the pick cycle, so they can be written again from the next.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < RxBufDepth; e++) begin
-        free_q[e] <= entry_t'(e);
-        next_q[e] <= '0;
+        head_free_q[e] <= entry_t'(e);
+        data_free_q[e] <= entry_t'(e);
       end
-      free_head_q <= '0;
-      free_tail_q <= '0;
-      used_q      <= '0;
-      head_q      <= '0;
-      tail_q      <= '0;
-      count_q     <= '0;
-      rr_mask_q   <= '0;
+      head_free_rd_q <= '0;
+      head_free_wr_q <= '0;
+      head_used_q    <= '0;
+      data_free_rd_q <= '0;
+      data_free_wr_q <= '0;
+      data_used_q    <= '0;
     end else if (flush_i) begin
       for (int unsigned e = 0; e < RxBufDepth; e++) begin
-        free_q[e] <= entry_t'(e);
+        head_free_q[e] <= entry_t'(e);
+        data_free_q[e] <= entry_t'(e);
       end
-      free_head_q <= '0;
-      free_tail_q <= '0;
-      used_q      <= '0;
-      count_q     <= '0;
-      rr_mask_q   <= '0;
+      head_free_rd_q <= '0;
+      head_free_wr_q <= '0;
+      head_used_q    <= '0;
+      data_free_rd_q <= '0;
+      data_free_wr_q <= '0;
+      data_used_q    <= '0;
     end else begin
-      free_q      <= free_d;
-      free_head_q <= free_head_d;
-      free_tail_q <= free_tail_d;
-      used_q      <= used_d;
-      next_q      <= next_d;
-      head_q      <= head_d;
-      tail_q      <= tail_d;
-      count_q     <= count_d;
-      rr_mask_q   <= rr_mask_d;
+      if (wr_en) begin
+        head_free_rd_q <= head_free_rd_q + entry_t'(1);
+      end
+      if (rd_en) begin
+        head_free_q[head_free_wr_q] <= rd_entry;
+        head_free_wr_q              <= head_free_wr_q + entry_t'(1);
+      end
+      if (wr_data_en) begin
+        data_free_rd_q <= data_free_rd_q + entry_t'(1);
+      end
+      if (rd_data_en) begin
+        data_free_q[data_free_wr_q] <= rd_data_entry;
+        data_free_wr_q              <= data_free_wr_q + entry_t'(1);
+      end
+      head_used_q <= head_used_q + count_t'(wr_en) - count_t'(rd_en);
+      data_used_q <= data_used_q + count_t'(wr_data_en) - count_t'(rd_data_en);
     end
   end
 
-  // READ PIPELINE
-  // Reads picked before a flush still complete, because the protocol side counts them as in flight.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_issue_q <= 1'b0;
-      rd_valid_q <= 1'b0;
-      freed_q    <= '0;
-    end else begin
-      rd_issue_q <= rd_en;
-      rd_valid_q <= rd_issue_q;
-      freed_q    <= rd_grant;
-    end
-  end
-
-  // MESSAGE RAM
-  msg_t ram_rd_data;
+  // STORES
+  head_t head_rd_data;
+  data_t data_rd_data;
 
   ag_ram_1r1w #(
       .Depth(RxBufDepth),
-      .Width(MsgW)
-  ) u_ram (
+      .Width(SlotW)
+  ) u_head_ram (
       .clk_i    (clk_i),
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_entry),
-      .wr_data_i(wr_msg_i),
+      .wr_data_i(wr_msg_i[SlotW-1:0]),
       .rd_en_i  (rd_en),
       .rd_addr_i(rd_entry),
-      .rd_data_o(ram_rd_data)
+      .rd_data_o(head_rd_data)
   );
+
+  ag_ram_1r1w #(
+      .Depth(RxBufDepth),
+      .Width(DataW)
+  ) u_data_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (wr_data_en),
+      .wr_addr_i(wr_data_entry),
+      .wr_data_i(wr_msg_i[MsgW-1:SlotW]),
+      .rd_en_i  (rd_data_en),
+      .rd_addr_i(rd_data_entry),
+      .rd_data_o(data_rd_data)
+  );
+
+  // READ PIPELINE
+  // Reads picked before a flush still complete, because the protocol side counts them as in flight.
+  logic       rd_issue_q;
+  logic       rd_issue_data_q;
+  logic       rd_valid_q;
+  logic       rd_msg_data_q;
+  msg_t       rd_msg_q;
+  class_vec_t freed_head_q;
+  class_vec_t freed_data_q;
+  logic       overflow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_issue_q      <= 1'b0;
+      rd_issue_data_q <= 1'b0;
+      rd_valid_q      <= 1'b0;
+      rd_msg_data_q   <= 1'b0;
+      freed_head_q    <= '0;
+      freed_data_q    <= '0;
+      overflow_q      <= 1'b0;
+    end else begin
+      rd_issue_q      <= rd_en;
+      rd_issue_data_q <= rd_data_en;
+      rd_valid_q      <= rd_issue_q;
+      rd_msg_data_q   <= rd_issue_data_q;
+      freed_head_q    <= rd_grant;
+      freed_data_q    <= rd_has_data ? rd_grant : '0;
+      overflow_q      <= wr_drop;
+    end
+  end
 
   // Read data is a datapath register and is not reset.
   always_ff @(posedge clk_i) begin
     if (rd_issue_q) begin
-      rd_msg_q <= ram_rd_data;
+      rd_msg_q <= {rd_issue_data_q ? data_rd_data : data_t'('0), head_rd_data};
     end
   end
 
   // OUTPUTS
-  assign full_o       = used_q == Depth;
-  assign rd_valid_o   = rd_valid_q;
-  assign rd_msg_o     = rd_msg_q;
-  assign freed_o      = freed_q;
-  assign used_o       = used_q;
-  assign class_used_o = count_q;
+  assign rd_valid_o    = rd_valid_q;
+  assign rd_msg_o      = rd_msg_q;
+  assign freed_head_o  = freed_head_q;
+  assign freed_data_o  = freed_data_q;
+  assign head_used_o   = head_used_q;
+  assign data_used_o   = data_used_q;
+  assign class_heads_o = heads_q;
+  assign class_data_o  = datas_q;
+  assign overflow_o    = overflow_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  count_t     count_sum;
-  entry_t     free_span;
+  count_t     heads_sum;
+  count_t     datas_sum;
+  entry_t     head_free_span;
+  entry_t     data_free_span;
   class_vec_t last_entry;
+  class_vec_t data_free;
+  class_vec_t data_always;
+  // verilator lint_off UNUSEDSIGNAL
+  msg_head_t  rd_msg_head;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign rd_msg_head = msg_head_t'(rd_msg_o[$bits(msg_head_t)-1:0]);
 
   always_comb begin
-    count_sum = '0;
+    heads_sum = '0;
+    datas_sum = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      count_sum     = count_sum + count_q[c];
-      last_entry[c] = count_q[c] == count_t'(1);
+      heads_sum      = heads_sum + heads_q[c];
+      datas_sum      = datas_sum + datas_q[c];
+      last_entry[c]  = heads_q[c] == count_t'(1);
+      data_free[c]   = datas_q[c] == '0;
+      data_always[c] = datas_q[c] == heads_q[c];
     end
   end
 
-  assign free_span = free_tail_q - free_head_q;
+  assign head_free_span = head_free_wr_q - head_free_rd_q;
+  assign data_free_span = data_free_wr_q - data_free_rd_q;
 
-  `AG_ASSERT(NoOverflow, wr_valid_i && !flush_i |-> !full_o)
   `AG_ASSERT(WriteClassKnown, wr_valid_i |-> wr_class_ok)
   `AG_ASSERT(WriteLenKnown, wr_valid_i |-> wr_head.len inside {[3'd1 : 3'd5]})
   `AG_ASSERT_KNOWN(WriteValidKnown, wr_valid_i)
-  `AG_ASSERT_KNOWN(ReadyKnown, rd_class_ready_i)
-  `AG_ASSERT(UsedIsSum, used_q == count_sum)
-  `AG_ASSERT(UsedBound, used_q <= Depth)
-  `AG_ASSERT(FreeRingCount, entry_t'(Depth - used_q) == free_span)
-  `AG_ASSERT(FreeRingFull, (used_q == '0) |-> (free_head_q == free_tail_q))
+  `AG_ASSERT_KNOWN(ReadyKnown, {rd_class_ready_i, rd_first_i})
+  `AG_ASSERT(HeadUsedIsSum, head_used_q == heads_sum)
+  `AG_ASSERT(DataUsedIsSum, data_used_q == datas_sum)
+  `AG_ASSERT(HeadUsedBound, head_used_q <= Depth)
+  `AG_ASSERT(DataUsedBound, data_used_q <= Depth)
+  `AG_ASSERT(HeadRingCount, entry_t'(Depth - head_used_q) == head_free_span)
+  `AG_ASSERT(DataRingCount, entry_t'(Depth - data_used_q) == data_free_span)
   `AG_ASSERT(ReadOneHot, $onehot0(rd_grant))
   `AG_ASSERT(ReadNonEmpty, rd_en |-> (rd_grant & rd_request) == rd_grant)
-  `AG_ASSERT(ReadWriteApart, rd_en && wr_en |-> rd_entry != wr_entry)
+  `AG_ASSERT(HeadReadWriteApart, rd_en && wr_en |-> rd_entry != wr_entry)
+  `AG_ASSERT(DataReadWriteApart, rd_data_en && wr_data_en |-> rd_data_entry != wr_data_entry)
   `AG_ASSERT(ReadLatency, rd_en |-> ##2 rd_valid_o)
-  `AG_ASSERT(FreedOneHot, $onehot0(freed_o))
+  `AG_ASSERT(FreedHeadOneHot, $onehot0(freed_head_o))
+  `AG_ASSERT(FreedDataWithHead, (freed_data_o & ~freed_head_o) == '0)
+  `AG_ASSERT(NoDataInDatalessClass, (DataClasses | data_free) == '1)
+  `AG_ASSERT(DataInDataClass, (~AlwaysDataClasses | data_always) == '1)
+  `AG_ASSERT(ReadDataAlways, rd_en && ((rd_grant & AlwaysDataClasses) != '0) |-> rd_has_data)
+  `AG_ASSERT(ReadDataNever, rd_en && ((rd_grant & DataClasses) == '0) |-> !rd_has_data)
+  `AG_ASSERT(ReadDataMatchesLength, rd_valid_o |-> (rd_msg_head.len > 3'd1) == rd_msg_data_q)
   `AG_ASSERT_KNOWN(ReadValidKnown, rd_valid_o)
   `AG_ASSERT_KNOWN(ReadMsgKnown, rd_valid_o ? rd_msg_o : '0)
 
-  `AG_COVER(BufferFull, full_o)
+  for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
+    `AG_ASSERT(DataWithinHeads, datas_q[c] <= heads_q[c])
+  end
+
+  `AG_COVER(HeadStoreFull, head_used_q == Depth)
+  `AG_COVER(DataStoreFull, data_used_q == Depth)
   `AG_COVER(LastEntryReadAndAppend,
             rd_en && wr_en && (rd_grant == wr_hit) && ((rd_grant & last_entry) != '0))
+  `AG_COVER(UrgentRead, rd_en && (rd_urgent != '0) && ((rd_request & ~rd_first_i) != '0))
   `AG_COVER(FlushWithReadInFlight, flush_i && rd_issue_q)
+  `AG_COVER(WriteDropped, wr_drop)
 `endif
 
 endmodule
