@@ -16,32 +16,36 @@ module ag_arb
     output logic [NumClasses-1:0] tx_ready_o,
 
     // TO AG_FLIT
-    output logic                     pick_valid_o,
-    output msg_t                     pick_msg_o,
-    input  logic                     pick_ready_i,
-    input  logic       [        3:0] pack_slots_free_i,
-    output logic                     hdr_credit_valid_o,
-    output msg_class_e               hdr_credit_class_o,
-    output logic       [CreditW-1:0] hdr_credit_count_o,
-    input  logic                     hdr_credit_take_i,
+    output logic                       pick_valid_o,
+    output msg_t                       pick_msg_o,
+    input  logic                       pick_ready_i,
+    input  logic         [        3:0] pack_slots_free_i,
+    output logic                       hdr_credit_valid_o,
+    output credit_code_t               hdr_credit_class_o,
+    output logic         [CreditW-1:0] hdr_credit_count_o,
+    input  logic                       hdr_credit_take_i,
 
     // FROM AG_FLIT
     input logic                           rx_msg_valid_i,
     input msg_t                           rx_msg_i,
     input logic                           rx_credit_valid_i,
-    input msg_class_e                     rx_credit_class_i,
+    input credit_code_t                   rx_credit_class_i,
     input logic             [CreditW-1:0] rx_credit_count_i,
     input logic                           rx_link_valid_i,
-    input link_credit_msg_t               rx_link_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input link_credit_msg_t               rx_link_i,          // counts only
+    // verilator lint_on UNUSEDSIGNAL
 
     // RECEIVED MESSAGES TO AG_PROTO
     input  logic [NumClasses-1:0] rx_class_ready_i,  // room for a message RxBufRdLat cycles on
+    input  logic [NumClasses-1:0] rx_class_first_i,  // deterministic release pulls, read first
     output logic                  rx_valid_o,
     output msg_t                  rx_msg_o,
 
     // STATUS
-    output logic [RxBufAw:0] rxbuf_used_o,
-    output logic             rxbuf_overflow_o
+    output logic [CreditCountW-1:0] rxbuf_used_o,       // head store
+    output logic [CreditCountW-1:0] rxbuf_data_used_o,
+    output logic                    rxbuf_overflow_o
 );
 
   `include "ag_assert.svh"
@@ -80,22 +84,65 @@ module ag_arb
   assign stage_open   = !stage_valid_q || stage_accept;
   assign free_after   = pack_slots_free_i - (stage_accept ? slots_t'(stage_len_q) : '0);
 
+  // RETURNED CREDITS BY KIND
+  typedef logic [CreditReturnW-1:0] return_t;
+
+  return_t [NumCreditCodes-1:0] code_return;
+  return_t [    NumClasses-1:0] head_return;
+  return_t [    NumClasses-1:0] data_return;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumCreditCodes; k++) begin
+      code_return[k] = ((rx_credit_valid_i && 32'(rx_credit_class_i) == k) ? return_t'(rx_credit_count_i) : '0)
+                     + (rx_link_valid_i ? return_t'(rx_link_i.count[k]) : '0);
+    end
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      head_return[c] = code_return[c];
+      data_return[c] = '0;
+      if (AlwaysDataClasses[c]) begin
+        data_return[c] = code_return[c];
+      end else if (c >= DataCodeClass) begin
+        data_return[c] = code_return[c-DataCodeClass+DataCodeBase];
+      end
+    end
+  end
+
   // SENDER CREDITS
+  // A message takes a head credit, and a message longer than one slot also takes a data credit.
+  class_vec_t head_ok;
+  class_vec_t data_ok;
+  class_vec_t needs_data;
   class_vec_t credit_ok;
   class_vec_t data_take;
+  class_vec_t data_credit_take;
 
-  ag_credit_tx u_credit_tx (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .load_i      (cold_start_i),
-      .adv_i       (peer_adv_i),
-      .hdr_valid_i (rx_credit_valid_i),
-      .hdr_class_i (rx_credit_class_i),
-      .hdr_count_i (rx_credit_count_i),
-      .link_valid_i(rx_link_valid_i),
-      .link_i      (rx_link_i),
-      .take_i      (data_take),
-      .eligible_o  (credit_ok)
+  always_comb begin
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      needs_data[c] = tx_head[c].len > 3'd1;
+    end
+  end
+
+  assign credit_ok        = head_ok & (~needs_data | data_ok);
+  assign data_credit_take = data_take & needs_data;
+
+  ag_credit_tx u_head_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .load_i    (cold_start_i),
+      .adv_i     (peer_adv_i.head),
+      .return_i  (head_return),
+      .take_i    (data_take),
+      .eligible_o(head_ok)
+  );
+
+  ag_credit_tx u_data_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .load_i    (cold_start_i),
+      .adv_i     (peer_adv_i.data),
+      .return_i  (data_return),
+      .take_i    (data_credit_take),
+      .eligible_o(data_ok)
   );
 
   // CANDIDATES
@@ -120,16 +167,18 @@ module ag_arb
   logic             link_urgent;
   link_credit_msg_t link_msg;
   logic             link_pick;
-  class_vec_t       rx_freed;
+  class_vec_t       rx_freed_head;
+  class_vec_t       rx_freed_data;
 
   ag_credit_rx u_credit_rx (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (cold_start_i),
       .local_adv_i  (local_adv_i),
-      .freed_i      (rx_freed),
+      .freed_head_i (rx_freed_head),
+      .freed_data_i (rx_freed_data),
       .hdr_valid_o  (hdr_credit_valid_o),
-      .hdr_class_o  (hdr_credit_class_o),
+      .hdr_code_o   (hdr_credit_class_o),
       .hdr_count_o  (hdr_credit_count_o),
       .hdr_take_i   (hdr_credit_take_i),
       .link_multi_o (link_multi),
@@ -221,9 +270,10 @@ module ag_arb
   end
 
   // RECEIVE BUFFER
-  logic [NumClasses-1:0][RxBufAw:0] rx_class_used;
-  logic rxbuf_full;
-  logic overflow_q;
+  credit_count_t [NumClasses-1:0] rx_class_heads;
+  // verilator lint_off UNUSEDSIGNAL
+  credit_count_t [NumClasses-1:0] rx_class_data;  // covered for data classes only
+  // verilator lint_on UNUSEDSIGNAL
 
   ag_rxbuf u_rxbuf (
       .clk_i           (clk_i),
@@ -231,24 +281,18 @@ module ag_arb
       .flush_i         (cold_start_i),
       .wr_valid_i      (rx_msg_valid_i),
       .wr_msg_i        (rx_msg_i),
-      .full_o          (rxbuf_full),
       .rd_class_ready_i(rx_class_ready_i),
+      .rd_first_i      (rx_class_first_i),
       .rd_valid_o      (rx_valid_o),
       .rd_msg_o        (rx_msg_o),
-      .freed_o         (rx_freed),
-      .used_o          (rxbuf_used_o),
-      .class_used_o    (rx_class_used)
+      .freed_head_o    (rx_freed_head),
+      .freed_data_o    (rx_freed_data),
+      .head_used_o     (rxbuf_used_o),
+      .data_used_o     (rxbuf_data_used_o),
+      .class_heads_o   (rx_class_heads),
+      .class_data_o    (rx_class_data),
+      .overflow_o      (rxbuf_overflow_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overflow_q <= 1'b0;
-    end else begin
-      overflow_q <= rx_msg_valid_i && rxbuf_full && !cold_start_i;
-    end
-  end
-
-  assign rxbuf_overflow_o = overflow_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -258,7 +302,12 @@ module ag_arb
 
   assign pick_head = msg_head_t'(pick_msg_o[$bits(msg_head_t)-1:0]);
 
-  `AG_ASSERT(RxNoOverflow, rx_msg_valid_i && !cold_start_i |-> !rxbuf_full)
+  `AG_ASSERT(RxNoOverflow, !rxbuf_overflow_o)
+  `AG_ASSERT(
+      HdrCodeKnown,
+      rx_credit_valid_i && rx_credit_count_i != '0 |-> 32'(rx_credit_class_i) < NumCreditCodes)
+  `AG_ASSERT(LinkIsCredit, rx_link_valid_i |-> rx_link_i.op == LINK_CREDIT)
+  `AG_ASSERT(DataTakeOnlyForData, (data_credit_take & ~DataClasses) == '0)
   `AG_ASSERT(PickOnlyWhenUp, pick_valid_o |-> link_up_i)
   `AG_ASSERT(PickFits, pick_valid_o |-> slots_t'(pick_head.len) <= pack_slots_free_i)
   `AG_ASSERT(PickClass,
@@ -277,7 +326,10 @@ module ag_arb
   for (genvar c = 0; c < NumClasses; c++) begin : g_head_checks
     `AG_ASSERT(HeadClass, tx_valid_i[c] |-> 32'(tx_head[c].cls) == c)
     `AG_ASSERT(HeadLen, tx_valid_i[c] |-> tx_head[c].len inside {[3'd1 : 3'd5]})
-    `AG_COVER(SharedInUse, rx_class_used[c] > local_adv_i.reserved[c])
+    `AG_COVER(SharedHeadInUse, rx_class_heads[c] > local_adv_i.head.reserved[c])
+    if (DataClasses[c]) begin : g_data
+      `AG_COVER(SharedDataInUse, rx_class_data[c] > local_adv_i.data.reserved[c])
+    end
     `AG_ASSERT(HeadHeld, tx_valid_i[c] && !tx_ready_o[c] && !cold_start_i |=> tx_valid_i[c])
   end
 
@@ -285,6 +337,7 @@ module ag_arb
   `AG_COVER(LinkUrgent, link_pick && urgent_send && !spare_send)
   `AG_COVER(PickForNextFlit, data_pick && free_after == '0)
   `AG_COVER(BackToBackSameClass, tx_ready_o != '0 && $past(tx_ready_o) == tx_ready_o)
+  `AG_COVER(HeadCreditWithoutData, (tx_valid_i & needs_data & head_ok & ~data_ok) != '0)
 `endif
 
 endmodule

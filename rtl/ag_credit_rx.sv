@@ -4,33 +4,34 @@ module ag_credit_rx
 (
     input logic                         clk_i,
     input logic                         rst_ni,
-    input logic                         flush_i,      // cold start, nothing owed
+    input logic                         flush_i,       // cold start, nothing owed
     // verilator lint_off UNUSEDSIGNAL
-    input credit_adv_t                  local_adv_i,  // pool size not needed
+    input credit_adv_t                  local_adv_i,   // pool sizes not needed
+    input logic        [NumClasses-1:0] freed_head_i,  // a head entry of the class was read
+    input logic        [NumClasses-1:0] freed_data_i,  // only the coherence classes are counted
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [NumClasses-1:0] freed_i,      // one entry of the class was read
 
     // HEADER RETURN
-    output logic                     hdr_valid_o,
-    output msg_class_e               hdr_class_o,
-    output logic       [CreditW-1:0] hdr_count_o,
-    input  logic                     hdr_take_i,
+    output logic                       hdr_valid_o,
+    output credit_code_t               hdr_code_o,
+    output logic         [CreditW-1:0] hdr_count_o,
+    input  logic                       hdr_take_i,
 
     // LINK CREDIT MESSAGE
-    output logic             link_multi_o,   // two or more classes owed
-    output logic             link_urgent_o,  // a class owes half its advertisement
+    output logic             link_multi_o,   // two or more counters owed
+    output logic             link_urgent_o,  // a counter owes half its advertisement
     output link_credit_msg_t link_msg_o,
     input  logic             link_take_i
 );
 
   `include "ag_assert.svh"
 
-  localparam int unsigned OwedW = CreditW + 1;
+  localparam int unsigned OwedW = CreditCountW;
   localparam int unsigned TreeSize = 16;
 
   typedef logic [OwedW-1:0] owed_t;
   typedef logic [CreditW-1:0] credit_t;
-  typedef logic [NumClasses-1:0] class_vec_t;
+  typedef logic [NumCreditCodes-1:0] code_vec_t;
 
   typedef struct packed {
     owed_t             count;
@@ -40,33 +41,42 @@ module ag_credit_rx
   localparam owed_t OwedMax = '1;
   localparam credit_t CountMax = '1;
 
-  owed_t   [NumClasses-1:0] owed_q;
-  owed_t   [NumClasses-1:0] owed_d;
-  credit_t [NumClasses-1:0] half_q;  // urgency threshold per class
+  owed_t     [NumCreditCodes-1:0] owed_q;
+  owed_t     [NumCreditCodes-1:0] owed_d;
+  owed_t     [NumCreditCodes-1:0] half_q;  // urgency threshold per counter
 
-  logic                     hdr_valid_q;
-  logic    [    ClassW-1:0] hdr_class_q;
-  credit_t                  hdr_count_q;
-  logic                     multi_q;
-  logic                     urgent_q;
+  logic                           hdr_valid_q;
+  logic      [        ClassW-1:0] hdr_code_q;
+  credit_t                        hdr_count_q;
+  logic                           multi_q;
+  logic                           urgent_q;
 
   // OWED COUNTS
   // The header amount is taken from a count at least as large, because the header registers are held
   // invalid for a cycle after every decrease.
-  owed_t   [NumClasses-1:0] avail;
-  owed_t   [NumClasses-1:0] owed_base;
-  credit_t [NumClasses-1:0] link_count;
-  logic                     hdr_taken;
-  logic                     decrease;
+  owed_t     [NumCreditCodes-1:0] avail;
+  owed_t     [NumCreditCodes-1:0] owed_base;
+  credit_t   [NumCreditCodes-1:0] link_count;
+  code_vec_t                      freed;
+  logic                           hdr_taken;
+  logic                           decrease;
 
   // A take while the header return is invalid carries nothing, so it changes nothing.
   assign hdr_taken = hdr_take_i && hdr_valid_q;
   assign decrease  = hdr_taken || link_take_i;
 
+  // CODES
+  // Data credits of classes 1, 3 and 5 travel with their head credits, so only three data counters exist.
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned k = 0; k < NumCreditCodes; k++) begin
+      freed[k] = (k < DataCodeBase) ? freed_head_i[k] : freed_data_i[k-DataCodeBase+DataCodeClass];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCreditCodes; c++) begin
       avail[c] = owed_q[c];
-      if (hdr_taken && 32'(hdr_class_q) == c) begin
+      if (hdr_taken && 32'(hdr_code_q) == c) begin
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
       end
       link_count[c] = (avail[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c]);
@@ -76,14 +86,14 @@ module ag_credit_rx
         owed_base[c] = avail[c] - owed_t'(link_count[c]);
       end
       owed_d[c] = owed_base[c];
-      if (freed_i[c] && owed_base[c] != OwedMax) begin
+      if (freed[c] && owed_base[c] != OwedMax) begin
         owed_d[c] = owed_base[c] + owed_t'(1);
       end
     end
   end
 
-  // MOST OWED CLASS
-  // Pairwise tree, ties keep the lower class.
+  // MOST OWED COUNTER
+  // Pairwise tree, ties keep the lower code.
   owed_entry_t best;
 
   always_comb begin
@@ -91,7 +101,7 @@ module ag_credit_rx
 
     for (int unsigned i = 0; i < TreeSize; i++) begin
       level[i].cls   = ClassW'(i);
-      level[i].count = (i < NumClasses) ? owed_q[i] : '0;
+      level[i].count = (i < NumCreditCodes) ? owed_q[i] : '0;
     end
     for (int unsigned step = 1; step < TreeSize; step = step * 2) begin
       for (int unsigned i = 0; i + step < TreeSize; i = i + 2 * step) begin
@@ -104,13 +114,28 @@ module ag_credit_rx
   end
 
   // LINK MESSAGE TRIGGERS
-  class_vec_t owed_any;
-  class_vec_t owed_high;
+  code_vec_t owed_any;
+  code_vec_t owed_high;
 
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < NumCreditCodes; c++) begin
       owed_any[c]  = owed_q[c] != '0;
-      owed_high[c] = owed_any[c] && owed_q[c] >= owed_t'(half_q[c]);
+      owed_high[c] = owed_any[c] && owed_q[c] >= half_q[c];
+    end
+  end
+
+  // URGENCY THRESHOLDS
+  owed_t [NumCreditCodes-1:0] half_d;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumCreditCodes; k++) begin
+      if (k < DataCodeBase) begin
+        half_d[k] = owed_t'(((CreditCountW + 1)'(local_adv_i.head.reserved[k])
+                             + (CreditCountW + 1)'(local_adv_i.head.cap[k])) >> 1);
+      end else begin
+        half_d[k] = owed_t'(((CreditCountW + 1)'(local_adv_i.data.reserved[k-DataCodeBase+DataCodeClass])
+                             + (CreditCountW + 1)'(local_adv_i.data.cap[k-DataCodeBase+DataCodeClass])) >> 1);
+      end
     end
   end
 
@@ -120,28 +145,25 @@ module ag_credit_rx
       owed_q      <= '0;
       half_q      <= '0;
       hdr_valid_q <= 1'b0;
-      hdr_class_q <= '0;
+      hdr_code_q  <= '0;
       hdr_count_q <= '0;
       multi_q     <= 1'b0;
       urgent_q    <= 1'b0;
     end else begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        half_q[c] <= credit_t'(((CreditW + 1)'(local_adv_i.reserved[c])
-                               + (CreditW + 1)'(local_adv_i.cap[c])) >> 1);
-      end
+      half_q <= half_d;
       if (flush_i) begin
         owed_q      <= '0;
         hdr_valid_q <= 1'b0;
-        hdr_class_q <= '0;
+        hdr_code_q  <= '0;
         hdr_count_q <= '0;
         multi_q     <= 1'b0;
         urgent_q    <= 1'b0;
       end else begin
         owed_q      <= owed_d;
         hdr_valid_q <= (best.count != '0) && !decrease;
-        hdr_class_q <= best.cls;
+        hdr_code_q  <= best.cls;
         hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
-        multi_q     <= ((owed_any & (owed_any - class_vec_t'(1))) != '0) && !decrease;
+        multi_q     <= ((owed_any & (owed_any - code_vec_t'(1))) != '0) && !decrease;
         urgent_q    <= (owed_high != '0) && !decrease;
       end
     end
@@ -157,7 +179,7 @@ module ag_credit_rx
   end
 
   assign hdr_valid_o   = hdr_valid_q;
-  assign hdr_class_o   = msg_class_e'(hdr_class_q);
+  assign hdr_code_o    = hdr_code_q;
   assign hdr_count_o   = hdr_count_q;
   assign link_multi_o  = multi_q;
   assign link_urgent_o = urgent_q;
@@ -170,24 +192,26 @@ module ag_credit_rx
   always_comb begin
     hdr_owed  = '0;
     hdr_freed = 1'b0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (32'(hdr_class_q) == c) begin
+    for (int unsigned c = 0; c < NumCreditCodes; c++) begin
+      if (32'(hdr_code_q) == c) begin
         hdr_owed  = owed_q[c];
-        hdr_freed = freed_i[c];
+        hdr_freed = freed[c];
       end
     end
   end
 
   `AG_ASSERT(HdrWithinOwed, hdr_valid_o |-> hdr_owed >= owed_t'(hdr_count_q))
-  `AG_ASSERT(HdrClassInRange, hdr_valid_o |-> 32'(hdr_class_q) < NumClasses)
+  `AG_ASSERT(HdrCodeInRange, hdr_valid_o |-> 32'(hdr_code_q) < NumCreditCodes)
   `AG_ASSERT(HdrCountNonZero, hdr_valid_o |-> hdr_count_q != '0)
-  `AG_ASSERT(FreedOneHot, $onehot0(freed_i))
+  `AG_ASSERT(FreedOneHot, $onehot0(freed_head_i))
+  `AG_ASSERT(FreedDataWithHead, (freed_data_i & ~freed_head_i) == '0)
   `AG_ASSERT(LinkTakeOwes, link_take_i |-> owed_q != '0)
   `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
 
-  for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
-    `AG_ASSERT(OwedNoSaturate, freed_i[c] |-> owed_base[c] != OwedMax)
+  for (genvar c = 0; c < NumCreditCodes; c++) begin : g_code_checks
+    `AG_ASSERT(OwedNoSaturate, freed[c] |-> owed_base[c] != OwedMax)
+    `AG_ASSERT(OwedWithinStore, owed_q[c] <= owed_t'(RxBufDepth))
   end
 
   `AG_COVER(HdrAndLinkSameCycle, hdr_taken && link_take_i)

@@ -1,32 +1,25 @@
-// Sender mirror of the far receive buffer: reserved credits, shared pool with caps and the bubble rule.
+// Sender mirror of one far store: reserved credits, shared pool with caps and the bubble rule.
 module ag_credit_tx
   import ag_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        load_i,  // cold start, load the advertisement
-    input credit_adv_t adv_i,
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      load_i,  // cold start, load the advertisement
+    input kind_adv_t adv_i,
 
-    // RETURNED CREDITS
-    input logic                           hdr_valid_i,
-    input msg_class_e                     hdr_class_i,
-    input logic             [CreditW-1:0] hdr_count_i,
-    input logic                           link_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    input link_credit_msg_t               link_i,        // counts only
-    // verilator lint_on UNUSEDSIGNAL
+    input logic [NumClasses-1:0][CreditReturnW-1:0] return_i,  // credits returned per class
 
     // CONSUMPTION
-    input  logic [NumClasses-1:0] take_i,     // one message of this class sent now
+    input  logic [NumClasses-1:0] take_i,     // one credit of this class taken now
     output logic [NumClasses-1:0] eligible_o  // a credit is available this cycle
 );
 
   `include "ag_assert.svh"
 
-  localparam int unsigned ReturnW = CreditW + 1;  // header plus link message in one cycle
-  localparam int unsigned PoolSumW = CreditW + 4;
+  localparam int unsigned ReturnW = CreditReturnW;
+  localparam int unsigned PoolSumW = CreditCountW + 4;
 
-  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [CreditCountW-1:0] credit_t;
   typedef logic [ReturnW-1:0] return_t;
   typedef logic [NumClasses-1:0] class_vec_t;
 
@@ -50,13 +43,7 @@ module ag_credit_tx
     if (!rst_ni) begin
       return_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        return_q[c] <= '0;
-        if (!load_i) begin
-          return_q[c] <= ((hdr_valid_i && 32'(hdr_class_i) == c) ? return_t'(hdr_count_i) : '0)
-                       + (link_valid_i ? return_t'(link_i.count[c]) : '0);
-        end
-      end
+      return_q <= load_i ? '0 : return_i;
     end
   end
 
@@ -70,15 +57,15 @@ module ag_credit_tx
   return_t [NumClasses-1:0] return_res;
 
   always_comb begin
-    logic [PoolSumW-1:0] pool_sum;
-    logic [ReturnW:0]    res_sum;
+    logic [  PoolSumW-1:0] pool_sum;
+    logic [CreditCountW:0] res_sum;
 
     pool_sum = PoolSumW'(pool_free_q);
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      return_shared[c] = (return_q[c] > return_t'(shared_q[c])) ? shared_q[c] : credit_t'(return_q[c]);
+      return_shared[c] = (CreditCountW'(return_q[c]) > shared_q[c]) ? shared_q[c] : CreditCountW'(return_q[c]);
       return_res[c] = return_q[c] - return_t'(return_shared[c]);
-      res_sum = (ReturnW + 1)'(res_free_q[c]) + (ReturnW + 1)'(return_res[c]);
-      refill_res[c]    = (res_sum > (ReturnW + 1)'(reserved_q[c])) ? reserved_q[c] : credit_t'(res_sum);
+      res_sum = (CreditCountW + 1)'(res_free_q[c]) + (CreditCountW + 1)'(return_res[c]);
+      refill_res[c]    = (res_sum > (CreditCountW + 1)'(reserved_q[c])) ? reserved_q[c] : credit_t'(res_sum);
       refill_shared[c] = shared_q[c] - return_shared[c];
       pool_sum = pool_sum + PoolSumW'(return_shared[c]);
     end
@@ -137,8 +124,8 @@ module ag_credit_tx
       for (int unsigned c = 0; c < NumClasses; c++) begin
         res_ge1_q[c] <= refill_res[c] >= credit_t'(1);
         res_ge2_q[c] <= refill_res[c] >= credit_t'(2);
-        cap_ok1_q[c] <= (CreditW + 1)'(refill_shared[c]) + 1 <= (CreditW + 1)'(load_i ? adv_i.cap[c] : cap_q[c]);
-        cap_ok2_q[c] <= (CreditW + 1)'(refill_shared[c]) + 2 <= (CreditW + 1)'(load_i ? adv_i.cap[c] : cap_q[c]);
+        cap_ok1_q[c] <= (CreditCountW + 1)'(refill_shared[c]) + 1 <= (CreditCountW + 1)'(load_i ? adv_i.cap[c] : cap_q[c]);
+        cap_ok2_q[c] <= (CreditCountW + 1)'(refill_shared[c]) + 2 <= (CreditCountW + 1)'(load_i ? adv_i.cap[c] : cap_q[c]);
       end
       pool_ge1_q     <= refill_pool >= credit_t'(1);
       pool_ge2_q     <= refill_pool >= credit_t'(2);
@@ -202,7 +189,8 @@ module ag_credit_tx
       direct_eligible[c] = res_free_q[c] != '0
                          || (shared_q[c] < cap_q[c]
                              && pool_free_q >= (ResponseClasses[c] ? credit_t'(1) : credit_t'(2)));
-      outstanding_ok[c]  = return_q[c] <= return_t'(reserved_q[c] - res_free_q[c]) + return_t'(shared_q[c]);
+      outstanding_ok[c]  = (CreditCountW + 1)'(return_q[c])
+                         <= (CreditCountW + 1)'(reserved_q[c] - res_free_q[c]) + (CreditCountW + 1)'(shared_q[c]);
       shared_sum = shared_sum + PoolSumW'(shared_q[c]);
     end
   end
@@ -214,8 +202,6 @@ module ag_credit_tx
   `AG_ASSERT(PoolBound, pool_free_q <= pool_q)
   `AG_ASSERT(PoolConserved, PoolSumW'(pool_free_q) + shared_sum == PoolSumW'(pool_q))
   `AG_ASSERT(ReturnWithinOutstanding, outstanding_ok == '1)
-  `AG_ASSERT(HdrClassKnown, hdr_valid_i && hdr_count_i != '0 |-> 32'(hdr_class_i) < NumClasses)
-  `AG_ASSERT(LinkIsCredit, link_valid_i |-> link_i.op == LINK_CREDIT)
   `AG_ASSERT(BubbleKept,
              take_shared && ((take_i & ~ResponseClasses) != '0) |-> pool_free_d >= credit_t'(1))
 

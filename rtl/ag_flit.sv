@@ -19,7 +19,7 @@ module ag_flit
     output logic                     pick_ready_o,
     output logic       [        3:0] pack_slots_free_o,   // slots left in the flit being packed
     input  logic                     hdr_credit_valid_i,
-    input  msg_class_e               hdr_credit_class_i,
+    input  logic       [ ClassW-1:0] hdr_credit_class_i,
     input  logic       [CreditW-1:0] hdr_credit_count_i,
     output logic                     hdr_credit_take_o,
 
@@ -48,7 +48,7 @@ module ag_flit
     output logic                           rx_msg_valid_o,
     output msg_t                           rx_msg_o,
     output logic                           rx_credit_valid_o,
-    output msg_class_e                     rx_credit_class_o,
+    output logic             [ ClassW-1:0] rx_credit_class_o,
     output logic             [CreditW-1:0] rx_credit_count_o,
     output logic                           rx_link_valid_o,
     output link_credit_msg_t               rx_link_o,

@@ -35,7 +35,7 @@ module ag_flit_recv
     output ctrl_msg_t                ctrl_rx_o,
     output logic       [ StampW-1:0] ctrl_rx_stamp_o,
     output logic                     rx_credit_valid_o,
-    output msg_class_e               rx_credit_class_o,
+    output logic       [ ClassW-1:0] rx_credit_class_o,
     output logic       [CreditW-1:0] rx_credit_count_o,
     output logic                     rx_crc_err_o,
     output logic                     rx_up_flag_o,
@@ -189,7 +189,7 @@ module ag_flit_recv
   ctrl_msg_t                    ctrl_q;
   logic       [     StampW-1:0] ctrl_stamp_q;
   logic                         credit_valid_q;
-  msg_class_e                   credit_class_q;
+  logic       [     ClassW-1:0] credit_class_q;
   logic       [    CreditW-1:0] credit_count_q;
   logic                         crc_err_q;
   logic                         up_q;
@@ -423,7 +423,7 @@ module ag_flit_recv
       FLIT_PAYLOAD: begin
         form_ok = form_ok && !heads_bad_q;
         if (meta_credit_count_q != '0) begin
-          form_ok = form_ok && (meta_credit_class_q < ClassW'(NumClasses));
+          form_ok = form_ok && (meta_credit_class_q < ClassW'(NumCreditCodes));
         end
       end
       FLIT_CONTROL: form_ok = form_ok && meta_heads_q[0] && (meta_len_q[0] == 3'd1);
@@ -476,7 +476,7 @@ module ag_flit_recv
       ctrl_q         <= '0;
       ctrl_stamp_q   <= '0;
       credit_valid_q <= 1'b0;
-      credit_class_q <= CLS_AW;
+      credit_class_q <= '0;
       credit_count_q <= '0;
       up_q           <= 1'b0;
       have_q         <= 1'b0;
@@ -488,7 +488,7 @@ module ag_flit_recv
       if (verdict && good) begin
         ctrl_q         <= ctrl_msg_t'(meta_slot0_q);
         ctrl_stamp_q   <= meta_stamp_q;
-        credit_class_q <= msg_class_e'(meta_credit_class_q);
+        credit_class_q <= meta_credit_class_q;
         credit_count_q <= meta_credit_count_q;
       end
       if (cold_start_i) begin

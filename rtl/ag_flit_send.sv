@@ -19,7 +19,7 @@ module ag_flit_send
 
     // HEADER FIELDS
     input  logic                     hdr_credit_valid_i,
-    input  msg_class_e               hdr_credit_class_i,
+    input  logic       [ ClassW-1:0] hdr_credit_class_i,
     input  logic       [CreditW-1:0] hdr_credit_count_i,
     output logic                     hdr_credit_take_o,
     input  logic                     ack_valid_i,

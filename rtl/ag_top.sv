@@ -271,17 +271,18 @@ module ag_top
   logic                                            pick_ready;
   logic             [           3:0]               pack_slots_free;
   logic                                            hdr_credit_valid;
-  msg_class_e                                      hdr_credit_class;
+  logic             [    ClassW-1:0]               hdr_credit_class;
   logic             [   CreditW-1:0]               hdr_credit_count;
   logic                                            hdr_credit_take;
   logic                                            rx_msg_valid;
   msg_t                                            rx_msg;
   logic                                            rx_credit_valid;
-  msg_class_e                                      rx_credit_class;
+  logic             [    ClassW-1:0]               rx_credit_class;
   logic             [   CreditW-1:0]               rx_credit_count;
   logic                                            rx_link_valid;
   link_credit_msg_t                                rx_link;
   logic             [     RxBufAw:0]               rxbuf_used;
+  logic             [     RxBufAw:0]               rxbuf_data_used;
   logic                                            rxbuf_overflow;
 
   // PROTOCOL LAYER
@@ -328,6 +329,7 @@ module ag_top
       .stream_en_o        (stream_en),
       .coh_en_o           (coh_en),
       .rxbuf_used_i       (rxbuf_used),
+      .rxbuf_data_used_i  (rxbuf_data_used),
       .rxbuf_overflow_i   (rxbuf_overflow),
       .rx_crc_err_i       (rx_crc_err),
       .rx_marker_err_i    (rx_marker_err),
@@ -486,9 +488,11 @@ module ag_top
       .rx_link_valid_i   (rx_link_valid),
       .rx_link_i         (rx_link),
       .rx_class_ready_i  (class_rx_ready),
+      .rx_class_first_i  ('0),                // no deterministic release yet
       .rx_valid_o        (class_rx_valid),
       .rx_msg_o          (class_rx_msg),
       .rxbuf_used_o      (rxbuf_used),
+      .rxbuf_data_used_o (rxbuf_data_used),
       .rxbuf_overflow_o  (rxbuf_overflow)
   );
 
