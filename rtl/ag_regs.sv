@@ -43,6 +43,7 @@ module ag_regs
     output logic                       stream_en_o,
     output logic                       coh_en_o,
     input  logic [     RxBufAw:0]      rxbuf_used_i,
+    input  logic [     RxBufAw:0]      rxbuf_data_used_i,
     input  logic                       rxbuf_overflow_i,
 
     // EVENTS
@@ -72,7 +73,6 @@ module ag_regs
   localparam logic [6:0] DefDetN = 7'd64;
   localparam logic [1:0] DefStreamShare = 2'd2;
   localparam logic [3:0] DefWeight = 4'd1;
-  localparam logic [CreditW-1:0] DefPool = CreditW'(RxBufDepth - NumClasses * DefReserved);
 
   typedef logic [7:0][3:0] weight_word_t;
 
@@ -104,8 +104,8 @@ module ag_regs
   } ctrl_reg_t;
 
   typedef struct packed {
-    logic [7:0]  rsvd;
-    logic [7:0]  rxbuf_used;
+    logic [6:0]  rsvd;
+    logic [8:0]  rxbuf_used;
     logic [5:0]  rsvd0;
     logic        credit_pending;
     logic        reversed;
@@ -136,11 +136,14 @@ module ag_regs
     logic        link_up;
   } int_reg_t;
 
+  typedef credit_count_t [NumClasses-1:0] class_counts_t;
+
+  // HEAD_CREDITc, DATA_CREDITc and their active copies, POOL with head_pool in the low field
   typedef struct packed {
-    logic [CreditW-1:0] active_cap;
-    logic [CreditW-1:0] active_reserved;
-    logic [CreditW-1:0] cap;
-    logic [CreditW-1:0] reserved;
+    logic [6:0]    rsvd1;
+    credit_count_t cap;
+    logic [6:0]    rsvd0;
+    credit_count_t reserved;
   } credit_reg_t;
 
   typedef struct packed {
@@ -190,11 +193,8 @@ module ag_regs
   logic        [           6:0]                 det_n_q;
   logic        [           1:0]                 stream_share_q;
   logic        [NumClasses-1:0][           3:0] weight_q;
-  logic        [NumClasses-1:0][   CreditW-1:0] reserved_q;
-  logic        [NumClasses-1:0][   CreditW-1:0] cap_q;
-  logic        [   CreditW-1:0]                 pool_q;
   credit_adv_t                                  adv_q;
-  credit_adv_t                                  adv_pending;
+  credit_adv_t                                  adv_pending_q;
   err_reg_t                                     err_q;
   err_reg_t                                     err_set;
   int_reg_t                                     int_q;
@@ -250,10 +250,12 @@ module ag_regs
   status_reg_t            status_word;
   credit_reg_t            credit_word;
   mbox_status_reg_t       mbox_word;
+  credit_reg_t            pool_word;
+  credit_reg_t            pool_active_word;
   logic             [3:0] class_sel;
   logic             [4:0] lane_sel;
 
-  assign class_sel = 4'((paddr_i - RegCredit0) >> 2);
+  assign class_sel = 4'((paddr_i - RegCredit0) >> 4);
   assign lane_sel  = 5'((paddr_i - RegCntMarker0) >> 2);
 
   always_comb begin
@@ -263,7 +265,7 @@ module ag_regs
     status_word.up             = status_i.up;
     status_word.cold           = status_i.cold;
     status_word.reversed       = status_i.reversed;
-    status_word.credit_pending = adv_pending != adv_q;
+    status_word.credit_pending = adv_pending_q != adv_q;
     status_word.rxbuf_used     = rxbuf_used_i;
 
     mbox_word                  = '0;
@@ -272,14 +274,40 @@ module ag_regs
     mbox_word.tx_busy          = mbox_busy;
   end
 
+  assign pool_word = '{
+          reserved: adv_pending_q.head.pool,
+          cap: adv_pending_q.data.pool,
+          default: '0
+      };
+  assign pool_active_word = '{reserved: adv_q.head.pool, cap: adv_q.data.pool, default: '0};
+
   always_comb begin
+    class_counts_t reserved_src;
+    class_counts_t cap_src;
+
+    case (paddr_i[3:2])
+      2'd0: begin
+        reserved_src = adv_pending_q.head.reserved;
+        cap_src      = adv_pending_q.head.cap;
+      end
+      2'd1: begin
+        reserved_src = adv_pending_q.data.reserved;
+        cap_src      = adv_pending_q.data.cap;
+      end
+      2'd2: begin
+        reserved_src = adv_q.head.reserved;
+        cap_src      = adv_q.head.cap;
+      end
+      default: begin
+        reserved_src = adv_q.data.reserved;
+        cap_src      = adv_q.data.cap;
+      end
+    endcase
     credit_word = '0;
     for (int unsigned c = 0; c < NumClasses; c++) begin
       if (class_sel == 4'(c)) begin
-        credit_word.reserved        = reserved_q[c];
-        credit_word.cap             = cap_q[c];
-        credit_word.active_reserved = adv_q.reserved[c];
-        credit_word.active_cap      = adv_q.cap[c];
+        credit_word.reserved = reserved_src[c];
+        credit_word.cap      = cap_src[c];
       end
     end
   end
@@ -309,7 +337,9 @@ module ag_regs
       RegReplayTimeout: rd_data = 32'(replay_timeout_q);
       RegWeight0:       rd_data = 32'(weight_q[7:0]);
       RegWeight1:       rd_data = 32'(weight_q[8]);
-      RegPool:          rd_data = {16'd0, adv_q.pool, pool_q};
+      RegPool:          rd_data = pool_word;
+      RegPoolActive:    rd_data = pool_active_word;
+      RegDataUsed:      rd_data = 32'(rxbuf_data_used_i);
       RegCntCrc:        rd_data = cnt_q[CntCrc];
       RegCntRetrain:    rd_data = cnt_q[CntRetrain];
       RegCntTrainFail:  rd_data = cnt_q[CntTrainFail];
@@ -330,7 +360,7 @@ module ag_regs
       RegMboxStatus:    rd_data = mbox_word;
       RegId:            rd_data = IdValue;
       default: begin
-        if (paddr_i >= RegCredit0 && paddr_i <= RegCredit0 + 12'(4 * (NumClasses - 1))
+        if (paddr_i >= RegCredit0 && paddr_i <= RegCredit0 + 12'(16 * NumClasses - 4)
             && paddr_i[1:0] == 2'b00) begin
           rd_data = credit_word;
         end else if (paddr_i >= RegCntMarker0 && paddr_i <= RegCntMarker0 + 12'(4 * (NumLanes - 1))
@@ -469,30 +499,55 @@ module ag_regs
   // advertisement that was sent and live credit state never changes.
   logic adv_apply;
 
-  assign adv_pending.reserved = reserved_q;
-  assign adv_pending.cap = cap_q;
-  assign adv_pending.pool = pool_q;
+  function automatic class_counts_t data_classes_only(input credit_count_t value);
+    class_counts_t counts;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      counts[c] = DataClasses[c] ? value : '0;
+    end
+    return counts;
+  endfunction
+
+  localparam credit_adv_t DefAdv = '{
+      head: '{reserved: '{default: DefReserved}, cap: '{default: DefCap}, pool: DefHeadPool},
+      data: '{
+          reserved: data_classes_only(DefReserved),
+          cap: data_classes_only(DefCap),
+          pool: DefDataPool
+      }
+  };
+
+  // verilator lint_off UNUSEDSIGNAL
+  credit_reg_t credit_wr;  // reserved fields dropped
+  credit_reg_t pool_wr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign credit_wr = credit_reg_t'(merge(credit_word, pwdata_i, wr_mask));
+  assign pool_wr = credit_reg_t'(merge(pool_word, pwdata_i, wr_mask));
   assign adv_apply = !status_i.up && status_i.state != LS_LINKUP
                      && (status_i.cold || status_i.state == LS_DISABLED);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_q <= '{default: DefReserved};
-      cap_q <= '{default: DefCap};
-      pool_q <= DefPool;
-      adv_q <= '{reserved: '{default: DefReserved}, cap: '{default: DefCap}, pool: DefPool};
+      adv_pending_q <= DefAdv;
+      adv_q <= DefAdv;
     end else begin
       if (wr_en && paddr_i == RegPool) begin
-        pool_q <= merge(32'(pool_q), pwdata_i, wr_mask) [7:0];
+        adv_pending_q.head.pool <= pool_wr.reserved;
+        adv_pending_q.data.pool <= pool_wr.cap;
       end
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        if (wr_en && paddr_i == RegCredit0 + 12'(4 * c)) begin
-          {cap_q[c], reserved_q[c]} <=
-              merge({16'd0, cap_q[c], reserved_q[c]}, pwdata_i, wr_mask) [15:0];
+        if (wr_en && paddr_i == RegCredit0 + 12'(16 * c)) begin
+          adv_pending_q.head.reserved[c] <= credit_wr.reserved;
+          adv_pending_q.head.cap[c]      <= credit_wr.cap;
+        end
+        // classes without data keep zero data credits
+        if (wr_en && paddr_i == RegCredit0 + 12'(16 * c + 4) && DataClasses[c]) begin
+          adv_pending_q.data.reserved[c] <= credit_wr.reserved;
+          adv_pending_q.data.cap[c]      <= credit_wr.cap;
         end
       end
       if (adv_apply) begin
-        adv_q <= adv_pending;
+        adv_q <= adv_pending_q;
       end
     end
   end
@@ -623,6 +678,6 @@ module ag_regs
   `AG_ASSERT(RsvdZero, ctrl_q.rsvd0 == '0 && ctrl_q.rsvd1 == '0 && !ctrl_q.retrain)
   `AG_ASSERT_KNOWN(IrqKnown, irq_o)
   `AG_ASSERT_KNOWN(PreadyKnown, pready_o)
-  `AG_COVER(CreditPending, status_i.up && adv_pending != adv_q)
+  `AG_COVER(CreditPending, status_i.up && adv_pending_q != adv_q)
 
 endmodule

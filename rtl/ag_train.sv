@@ -55,10 +55,10 @@ module ag_train
   localparam int unsigned ResendCycles = 256;  // period of a step's resend burst
   localparam int unsigned ResendW = $clog2(ResendCycles + 1);
   localparam int unsigned TimerW = 20;
-  localparam int unsigned BurstW = 4;
+  localparam int unsigned BurstW = 5;
   localparam int unsigned FailW = 4;
-  // nine credit messages, then link-up
-  localparam logic [BurstW-1:0] LinkupLast = BurstW'(NumClasses);
+  // nine head and nine data credit messages, then link-up
+  localparam logic [BurstW-1:0] LinkupLast = BurstW'(2 * NumClasses);
 
   // STATE
   link_state_e                state_q;
@@ -87,6 +87,9 @@ module ag_train
   logic                  tx_held;
   logic                  tx_pattern;
   logic   [  ClassW-1:0] tx_class;
+  logic                  tx_kind;  // 0 head store, 1 data store
+  logic   [   RxBufAw:0] tx_reserved;
+  logic   [   RxBufAw:0] tx_cap;
   logic                  rx_valid;
   sb_op_e                rx_op;
   logic   [AttemptW-1:0] rx_attempt;
@@ -97,13 +100,18 @@ module ag_train
   width_e                rx_max_width;
   logic   [NumLanes-1:0] rx_mask;
   logic   [  ClassW-1:0] rx_class;
-  logic   [ CreditW-1:0] rx_reserved;
-  logic   [ CreditW-1:0] rx_cap;
+  logic                  rx_kind;
+  logic   [   RxBufAw:0] rx_reserved;
+  logic   [   RxBufAw:0] rx_cap;
   logic   [    SeqW-1:0] rx_seq;
-  logic   [ CreditW-1:0] rx_pool;
+  logic   [   RxBufAw:0] rx_head_pool;
+  logic   [   RxBufAw:0] rx_data_pool;
   logic                  own_valid;
   logic   [NumLanes-1:0] own_mask;
   logic                  own_reversed;
+
+  assign tx_reserved = tx_kind ? local_adv_i.data.reserved[tx_class] : local_adv_i.head.reserved[tx_class];
+  assign tx_cap = tx_kind ? local_adv_i.data.cap[tx_class] : local_adv_i.head.cap[tx_class];
 
   ag_train_sb #(
       .AttemptW(AttemptW)
@@ -122,10 +130,12 @@ module ag_train
       .tx_mask_i     (own_mask),
       .tx_reversed_i (own_reversed),
       .tx_class_i    (tx_class),
-      .tx_reserved_i (local_adv_i.reserved[tx_class]),
-      .tx_cap_i      (local_adv_i.cap[tx_class]),
+      .tx_kind_i     (tx_kind),
+      .tx_reserved_i (tx_reserved),
+      .tx_cap_i      (tx_cap),
       .tx_seq_i      (rx_expected_seq_i),
-      .tx_pool_i     (local_adv_i.pool),
+      .tx_head_pool_i(local_adv_i.head.pool),
+      .tx_data_pool_i(local_adv_i.data.pool),
       .sb_tx_valid_o (sb_tx_valid_o),
       .sb_tx_o       (sb_tx_o),
       .sb_tx_ready_i (sb_tx_ready_i),
@@ -141,10 +151,12 @@ module ag_train
       .rx_max_width_o(rx_max_width),
       .rx_mask_o     (rx_mask),
       .rx_class_o    (rx_class),
+      .rx_kind_o     (rx_kind),
       .rx_reserved_o (rx_reserved),
       .rx_cap_o      (rx_cap),
       .rx_seq_o      (rx_seq),
-      .rx_pool_o     (rx_pool)
+      .rx_head_pool_o(rx_head_pool),
+      .rx_data_pool_o(rx_data_pool)
   );
 
   // PEER MESSAGE QUALIFICATION
@@ -158,6 +170,7 @@ module ag_train
   logic        [  NumLanes-1:0] peer_mask_q;
   logic                         peer_locked_q;
   logic        [NumClasses-1:0] credit_held_q;
+  logic        [NumClasses-1:0] data_held_q;
   logic                         peer_linkup_q;
   logic                         peer_up_cold_q;
   logic        [      SeqW-1:0] peer_seq_q;
@@ -300,7 +313,7 @@ module ag_train
   logic all_held;
   logic link_cold;
 
-  assign all_held = (&credit_held_q) && peer_linkup_q;
+  assign all_held = (&credit_held_q) && (&data_held_q) && peer_linkup_q;
   assign link_cold = cold_q || peer_up_cold_q;
   assign step_timeout = timer_q >= cfg_i.train_timeout;
 
@@ -426,6 +439,7 @@ module ag_train
       peer_mask_q    <= '0;
       peer_locked_q  <= 1'b0;
       credit_held_q  <= '0;
+      data_held_q    <= '0;
       peer_linkup_q  <= 1'b0;
       peer_up_cold_q <= 1'b0;
       peer_seq_q     <= '0;
@@ -436,6 +450,7 @@ module ag_train
       peer_result_q  <= 1'b0;
       peer_locked_q  <= 1'b0;
       credit_held_q  <= '0;
+      data_held_q    <= '0;
       peer_linkup_q  <= 1'b0;
       peer_up_cold_q <= 1'b0;
       // the request that started a restart is kept, its echo names the old attempt
@@ -472,17 +487,24 @@ module ag_train
         peer_locked_q <= 1'b1;
       end
 
-      if (rx_current && rx_op == SB_CREDIT && rx_class < ClassW'(NumClasses)) begin
-        credit_held_q[rx_class]  <= 1'b1;
-        adv_q.reserved[rx_class] <= rx_reserved;
-        adv_q.cap[rx_class]      <= rx_cap;
+      if (rx_current && rx_op == SB_CREDIT && rx_class < ClassW'(NumClasses) && !rx_kind) begin
+        credit_held_q[rx_class] <= 1'b1;
+        adv_q.head.reserved[rx_class] <= rx_reserved;
+        adv_q.head.cap[rx_class] <= rx_cap;
+      end
+
+      if (rx_current && rx_op == SB_CREDIT && rx_class < ClassW'(NumClasses) && rx_kind) begin
+        data_held_q[rx_class] <= 1'b1;
+        adv_q.data.reserved[rx_class] <= rx_reserved;
+        adv_q.data.cap[rx_class] <= rx_cap;
       end
 
       if (rx_current && rx_op == SB_LINKUP && !peer_linkup_q) begin
-        peer_linkup_q  <= 1'b1;
-        peer_up_cold_q <= rx_cold;
-        peer_seq_q     <= rx_seq;
-        adv_q.pool     <= rx_pool;
+        peer_linkup_q   <= 1'b1;
+        peer_up_cold_q  <= rx_cold;
+        peer_seq_q      <= rx_seq;
+        adv_q.head.pool <= rx_head_pool;
+        adv_q.data.pool <= rx_data_pool;
       end
     end
   end
@@ -560,6 +582,7 @@ module ag_train
     tx_held     = peer_req_q;
     tx_pattern  = 1'b0;
     tx_class    = '0;
+    tx_kind     = 1'b0;
     case (state_q)
       LS_REQUEST: begin
         entry_last = burst_index_q == BurstW'(1'b1);
@@ -596,7 +619,12 @@ module ag_train
         entry_last  = burst_index_q == LinkupLast;
         entry_valid = 1'b1;
         tx_op       = (burst_index_q == LinkupLast) ? SB_LINKUP : SB_CREDIT;
-        tx_class    = (burst_index_q == LinkupLast) ? '0 : burst_index_q;
+        tx_kind     = burst_index_q >= BurstW'(NumClasses) && burst_index_q != LinkupLast;
+        if (burst_index_q < BurstW'(NumClasses)) begin
+          tx_class = ClassW'(burst_index_q);
+        end else if (burst_index_q != LinkupLast) begin
+          tx_class = ClassW'(burst_index_q - BurstW'(NumClasses));
+        end
       end
       LS_DISABLED, LS_RESET, LS_UP, LS_BACKOFF: ;
       default: ;

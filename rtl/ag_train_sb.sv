@@ -20,10 +20,12 @@ module ag_train_sb
     input  logic   [NumLanes-1:0] tx_mask_i,
     input  logic                  tx_reversed_i,
     input  logic   [  ClassW-1:0] tx_class_i,
-    input  logic   [ CreditW-1:0] tx_reserved_i,
-    input  logic   [ CreditW-1:0] tx_cap_i,
+    input  logic                  tx_kind_i,
+    input  logic   [   RxBufAw:0] tx_reserved_i,
+    input  logic   [   RxBufAw:0] tx_cap_i,
     input  logic   [    SeqW-1:0] tx_seq_i,
-    input  logic   [ CreditW-1:0] tx_pool_i,
+    input  logic   [   RxBufAw:0] tx_head_pool_i,
+    input  logic   [   RxBufAw:0] tx_data_pool_i,
 
     // SIDEBAND
     output logic    sb_tx_valid_o,
@@ -45,10 +47,12 @@ module ag_train_sb
     output width_e                rx_max_width_o,
     output logic   [NumLanes-1:0] rx_mask_o,
     output logic   [  ClassW-1:0] rx_class_o,
-    output logic   [ CreditW-1:0] rx_reserved_o,
-    output logic   [ CreditW-1:0] rx_cap_o,
+    output logic                  rx_kind_o,
+    output logic   [   RxBufAw:0] rx_reserved_o,
+    output logic   [   RxBufAw:0] rx_cap_o,
     output logic   [    SeqW-1:0] rx_seq_o,
-    output logic   [ CreditW-1:0] rx_pool_o
+    output logic   [   RxBufAw:0] rx_head_pool_o,
+    output logic   [   RxBufAw:0] rx_data_pool_o
 );
 
   `include "ag_assert.svh"
@@ -68,10 +72,12 @@ module ag_train_sb
   localparam int unsigned MaskLsb = EchoLsb - NumLanes;  // 35:18, result
   localparam int unsigned ReversedBit = MaskLsb - 1;  // 17, result
   localparam int unsigned ClassLsb = EchoLsb - ClassW;  // 35:32, credit
-  localparam int unsigned ReservedLsb = ClassLsb - CreditW;  // 31:24, credit
-  localparam int unsigned CapLsb = ReservedLsb - CreditW;  // 23:16, credit
+  localparam int unsigned KindBit = ClassLsb - 1;  // 31, credit
+  localparam int unsigned ReservedLsb = KindBit - CreditCountW;  // 30:22, credit
+  localparam int unsigned CapLsb = ReservedLsb - CreditCountW;  // 21:13, credit
   localparam int unsigned SeqLsb = ColdBit - SeqW;  // 34:27, link-up
-  localparam int unsigned PoolLsb = SeqLsb - CreditW;  // 26:19, link-up
+  localparam int unsigned HeadPoolLsb = SeqLsb - CreditCountW;  // 26:18, link-up
+  localparam int unsigned DataPoolLsb = HeadPoolLsb - CreditCountW;  // 17:9, link-up
 
   // BUILD
   logic [PayloadW-1:0] payload;
@@ -93,13 +99,15 @@ module ag_train_sb
       end
       SB_CREDIT: begin
         payload[ClassLsb+:ClassW] = tx_class_i;
-        payload[ReservedLsb+:CreditW] = tx_reserved_i;
-        payload[CapLsb+:CreditW] = tx_cap_i;
+        payload[KindBit] = tx_kind_i;
+        payload[ReservedLsb+:CreditCountW] = tx_reserved_i;
+        payload[CapLsb+:CreditCountW] = tx_cap_i;
       end
       SB_LINKUP: begin
         payload[ColdBit] = tx_cold_i;
         payload[SeqLsb+:SeqW] = tx_seq_i;
-        payload[PoolLsb+:CreditW] = tx_pool_i;
+        payload[HeadPoolLsb+:CreditCountW] = tx_head_pool_i;
+        payload[DataPoolLsb+:CreditCountW] = tx_data_pool_i;
       end
       SB_NONE, SB_LOCKED, SB_RETRAIN, SB_MAILBOX: ;
       default: ;
@@ -165,10 +173,12 @@ module ag_train_sb
   assign rx_max_width_o = width_e'(rx_payload_q[MaxWidthLsb+:2]);
   assign rx_mask_o = rx_payload_q[MaskLsb+:NumLanes];
   assign rx_class_o = rx_payload_q[ClassLsb+:ClassW];
-  assign rx_reserved_o = rx_payload_q[ReservedLsb+:CreditW];
-  assign rx_cap_o = rx_payload_q[CapLsb+:CreditW];
+  assign rx_kind_o = rx_payload_q[KindBit];
+  assign rx_reserved_o = rx_payload_q[ReservedLsb+:CreditCountW];
+  assign rx_cap_o = rx_payload_q[CapLsb+:CreditCountW];
   assign rx_seq_o = rx_payload_q[SeqLsb+:SeqW];
-  assign rx_pool_o = rx_payload_q[PoolLsb+:CreditW];
+  assign rx_head_pool_o = rx_payload_q[HeadPoolLsb+:CreditCountW];
+  assign rx_data_pool_o = rx_payload_q[DataPoolLsb+:CreditCountW];
 
   // ASSERTIONS
   `AG_ASSERT(SbTxStable, sb_tx_valid_o && !sb_tx_ready_i |=> sb_tx_valid_o && $stable(sb_tx_o))

@@ -25,8 +25,6 @@
 #define AG_REG_REPLAY_TIMEOUT   0x04Cu
 #define AG_REG_WEIGHT0          0x050u
 #define AG_REG_WEIGHT1          0x054u
-#define AG_REG_POOL             0x058u
-#define AG_REG_CREDIT(c)        (0x060u + 4u * (uint32_t)(c))
 #define AG_REG_CNT_CRC          0x100u
 #define AG_REG_CNT_RETRAIN      0x104u
 #define AG_REG_CNT_TRAIN_FAIL   0x108u
@@ -46,6 +44,13 @@
 #define AG_REG_MBOX_RX_LO       0x218u
 #define AG_REG_MBOX_RX_HI       0x21Cu
 #define AG_REG_MBOX_STATUS      0x220u
+#define AG_REG_HEAD_CREDIT(c)   (0x300u + 16u * (uint32_t)(c))
+#define AG_REG_DATA_CREDIT(c)   (0x304u + 16u * (uint32_t)(c))
+#define AG_REG_HEAD_ACTIVE(c)   (0x308u + 16u * (uint32_t)(c))
+#define AG_REG_DATA_ACTIVE(c)   (0x30Cu + 16u * (uint32_t)(c))
+#define AG_REG_POOL             0x390u
+#define AG_REG_POOL_ACTIVE      0x394u
+#define AG_REG_DATA_USED        0x398u
 #define AG_REG_ID               0xFFCu
 
 #define AG_NUM_CLASSES          9u
@@ -77,7 +82,7 @@
 #define AG_STATUS_REVERSED      (1u << 8)
 #define AG_STATUS_CREDIT_PEND   (1u << 9)
 #define AG_STATUS_RXBUF_SHIFT   16u
-#define AG_STATUS_RXBUF_MASK    (0xFFu << 16)
+#define AG_STATUS_RXBUF_MASK    (0x1FFu << 16)
 
 #define AG_LS_DISABLED          0u
 #define AG_LS_RESET             1u
@@ -120,13 +125,15 @@
 /* WEIGHT0 holds classes 0 to 7, four bits each, WEIGHT1 class 8 */
 #define AG_WEIGHT_SHIFT(c)      (4u * ((uint32_t)(c) & 7u))
 
-/* CREDIT(c) and POOL: written values are pending, the upper fields show what is advertised */
-#define AG_CREDIT_RESERVED_MASK 0xFFu
-#define AG_CREDIT_CAP_SHIFT     8u
-#define AG_CREDIT_ACT_RES_SHIFT 16u
-#define AG_CREDIT_ACT_CAP_SHIFT 24u
-#define AG_POOL_MASK            0xFFu
-#define AG_POOL_ACTIVE_SHIFT    8u
+/* HEAD_CREDIT(c), DATA_CREDIT(c) and POOL hold pending values, the ACTIVE registers what is advertised.
+   Counts are 9 bits, 0 to 256. Data fields of classes 0, 2 and 4 read as zero. */
+#define AG_CREDIT_RESERVED_MASK 0x1FFu
+#define AG_CREDIT_CAP_SHIFT     16u
+#define AG_CREDIT_CAP_MASK      (0x1FFu << 16)
+#define AG_POOL_HEAD_MASK       0x1FFu
+#define AG_POOL_DATA_SHIFT      16u
+#define AG_POOL_DATA_MASK       (0x1FFu << 16)
+#define AG_DATA_CLASSES         0x1EAu
 
 /* MBOX_STATUS */
 #define AG_MBOX_RX_VALID        (1u << 0)
@@ -147,7 +154,7 @@
 #define AG_STREAM_SHARE_RESET   2u
 #define AG_WEIGHT0_RESET        0x11111111u
 #define AG_WEIGHT1_RESET        0x1u
-#define AG_CREDIT_RESET         0x5C045C04u
-#define AG_POOL_RESET           0x00005C5Cu
+#define AG_CREDIT_RESET         0x00800004u
+#define AG_POOL_RESET           0x00E800DCu
 
 #endif
