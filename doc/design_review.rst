@@ -106,6 +106,37 @@ is not built yet, the row says which.
      - medium
      - The claim is dropped. The specification gives the trained minimum per width as a worst-case bound.
      - Waits for deterministic mode: use case one records the trained minimum per retrain.
+   * - R13
+     - One-slot messages over three coherence classes at x4 with a 33-cycle wire. The credit loop is about 181
+       cycles, so the 104 credits three classes can hold give 0.55 messages a cycle against 0.94. With the far
+       response port stalled, the response class holds 96 of 128 entries and request and snoop fall to a
+       seventh of their pace.
+     - high
+     - Heads (one slot) and data (four slots) are kept in a 256-entry head store and a 256-entry data store,
+       with head and data credits. The specification sets the longest wire at 40 cycles one way, and the
+       default caps give a class alone its full rate at x16 there and leave the other classes half their
+       rate while one class is stalled.
+     - ``rate_x16``, ``rate_x8``, ``rate_x4`` and ``coh_stall`` with the default configuration at the
+       40-cycle wire.
+   * - R14
+     - A first version of the change kept the coherence classes in one-slot entries, but a coherence message
+       carries 64 bytes of data when its flag is set. A response with data must drop 512 bits or take five
+       entries against one credit, and at 125 credits of such responses the store underflows.
+     - high
+     - Every message has a head in the head store, where the order per class lives, and a data message also
+       takes a data entry pointed to from its head. Coherence classes owe and return data credits on their
+       own (header credit codes 9 to 11).
+     - ``coh_data_mix``: messages with and without data in every coherence class near the caps, checked by
+       the reference model, with the RTL assertions that no credit counter goes negative and no store
+       overflows.
+   * - R15
+     - A first version kept 128 data entries. A W class alone at x16 needs about 90 of them, so its cap must
+       be about 85, and a stalled W then leaves R and stream about 35 entries, 40% of their rate, which
+       misses the isolation rule.
+     - medium
+     - The data store has 256 entries.
+     - ``stream_stall``: the stream sink stalled at the far die while the other data classes run, each
+       keeping at least half its rate. The W case waits for the AXI bridge.
    * - S1
      - Write data accepted by the memory ahead of its address survives a cold link-up that flushes the
        address, so every later write pairs with the previous write's data.
