@@ -107,6 +107,8 @@ module ag_rxbuf_tb;
   int unsigned max_data;
   int unsigned resets;
   int unsigned first_cycle_writes;
+  int unsigned fill_cycles;
+  int unsigned drain_cycles;
   int unsigned errors;
   longint unsigned trace_cycles;
   int unsigned serial;
@@ -417,30 +419,31 @@ module ag_rxbuf_tb;
   endfunction
 
   // read everything out with every class ready
-  task automatic drain(output int unsigned spent);
+  task automatic drain();
     quiet();
     for (int c = 0; c < NumClasses; c++) ready_pct[c] = 100;
-    spent = 0;
-    while (model_heads != 0 && spent < 4 * Entries) begin
+    drain_cycles = 0;
+    while (model_heads != 0 && drain_cycles < 4 * Entries) begin
       @(posedge clk_i);
-      spent++;
+      drain_cycles++;
     end
     run(RxBufRdLat + 2);
-    if (model_heads != 0) fail($sformatf("watchdog: %0d entries held after %0d cycles of draining", model_heads, spent));
+    if (model_heads != 0)
+      fail($sformatf("watchdog: %0d entries held after %0d cycles of draining", model_heads, drain_cycles));
   endtask
 
   // Fill the head store with no class ready. Data messages only, one-slot messages only, or a mix.
-  task automatic fill(input int unsigned kind, output int unsigned spent);
-    drain(spent);
+  task automatic fill(input int unsigned kind);
+    drain();
     quiet();
     write_pct = 100;
     data_pct = (kind == 0) ? 100 : ((kind == 1) ? 0 : 50);
     for (int c = 0; c < NumClasses; c++)
       class_weight[c] = (kind == 0) ? 32'(DataOnly[c] || CohClasses[c]) : ((kind == 1) ? 32'(!DataOnly[c]) : 1);
-    spent = 0;
-    while (model_heads < Entries && spent < 4 * Entries) begin
+    fill_cycles = 0;
+    while (model_heads < Entries && fill_cycles < 4 * Entries) begin
       @(posedge clk_i);
-      spent++;
+      fill_cycles++;
     end
     write_pct = 0;
     run(4);
@@ -467,7 +470,6 @@ module ag_rxbuf_tb;
 
   // TESTS
   task automatic test_random(output string figures);
-    int unsigned spent;
     for (int phase = 0; phase < 10; phase++) begin
       set_random_traffic(30 + rand32() % 71);
       if (chance(40))
@@ -475,20 +477,19 @@ module ag_rxbuf_tb;
       if (chance(30)) stall[rand32()%NumClasses] = 1'b1;
       run(4000);
     end
-    drain(spent);
+    drain();
     figures = $sformatf("%s first_picks=%0d same_cycle=%0d", counts(), first_picks, same_cycle);
   endtask
 
   // The linked lists must keep each class in write order whatever the interleaving, so every class is
   // written in turn and then read out alone in a random class order.
   task automatic test_lists(output string figures);
-    int unsigned spent;
     int unsigned order[NumClasses];
     int unsigned swap;
     int unsigned pick;
     int unsigned target;
     for (int round = 0; round < 6; round++) begin
-      drain(spent);
+      drain();
       quiet();
       write_pct = 100;
       data_pct = 50;
@@ -512,33 +513,34 @@ module ag_rxbuf_tb;
         while (queue[order[k]].size() != 0) @(posedge clk_i);
       end
     end
-    drain(spent);
+    drain();
     figures = counts();
   endtask
 
   task automatic test_fill(output string figures);
-    int unsigned fill_cycles[3];
-    int unsigned drain_cycles[3];
+    int unsigned fills[3];
+    int unsigned drains[3];
     set_random_traffic(80);
     run(3000);
     for (int kind = 0; kind < 3; kind++) begin
-      fill(kind, fill_cycles[kind]);
-      drain(drain_cycles[kind]);
+      fill(kind);
+      fills[kind] = fill_cycles;
+      drain();
+      drains[kind] = drain_cycles;
       // one read per cycle with every class ready, plus the read latency
-      if (drain_cycles[kind] > Entries + RxBufRdLat + 2)
-        fail($sformatf("%0d entries took %0d cycles to read with every class ready", Entries, drain_cycles[kind]));
+      if (drain_cycles > Entries + RxBufRdLat + 2)
+        fail($sformatf("%0d entries took %0d cycles to read with every class ready", Entries, drain_cycles));
     end
-    figures = $sformatf("fill=%0d,%0d,%0d drain=%0d,%0d,%0d %s", fill_cycles[0], fill_cycles[1], fill_cycles[2],
-                        drain_cycles[0], drain_cycles[1], drain_cycles[2], counts());
+    figures = $sformatf("fill=%0d,%0d,%0d drain=%0d,%0d,%0d %s", fills[0], fills[1], fills[2], drains[0], drains[1],
+                        drains[2], counts());
   endtask
 
   // Writes that find a store full are dropped whole and flagged. A write in the cycle in which a read frees
   // an entry still finds the store full.
   task automatic test_overflow(output string figures);
-    int unsigned spent;
     longint unsigned drops_start;
     for (int round = 0; round < 4; round++) begin
-      fill((round % 2 == 0) ? 0 : 2, spent);
+      fill((round % 2 == 0) ? 0 : 2);
       drops_start = drops;
       quiet();
       ignore_credits = 1;
@@ -552,14 +554,13 @@ module ag_rxbuf_tb;
       if (drops == drops_start) fail("no write was dropped at a full store");
     end
     quiet();
-    drain(spent);
+    drain();
     figures = $sformatf("dropped=%0d %s", drops, counts());
   endtask
 
   task automatic test_stall(output string figures);
     longint unsigned reads_before;
     int unsigned held_stalled;
-    int unsigned spent;
     quiet();
     write_pct = 100;
     data_pct = 70;
@@ -581,11 +582,10 @@ module ag_rxbuf_tb;
     if (reads - reads_before < 5000) fail($sformatf("only %0d reads beside the stalled class", reads - reads_before));
     figures = $sformatf("stalled_entries=%0d stalled_data=%0d other_reads=%0d %s", held_stalled, class_data[8],
                         reads - reads_before, counts());
-    drain(spent);
+    drain();
   endtask
 
   task automatic test_same_cycle(output string figures);
-    int unsigned spent;
     // near full, every freed entry is written again in the next cycle
     set_random_traffic(100);
     for (int c = 0; c < NumClasses; c++) ready_pct[c] = 15;
@@ -600,7 +600,7 @@ module ag_rxbuf_tb;
       ready_pct[6 + round % 3] = 60;
       run(5000);
     end
-    drain(spent);
+    drain();
     if (reuse_next < 100) fail($sformatf("only %0d writes into a store freed in the cycle before", reuse_next));
     if (same_cycle_last < 100)
       fail($sformatf("only %0d same-cycle reads and writes on a last entry", same_cycle_last));
@@ -609,7 +609,6 @@ module ag_rxbuf_tb;
   endtask
 
   task automatic test_flush(output string figures);
-    int unsigned spent;
     int unsigned flushed_full = 0;
     for (int round = 0; round < 60; round++) begin
       set_random_traffic(50 + rand32() % 51);
@@ -621,8 +620,8 @@ module ag_rxbuf_tb;
       // a second flush right behind the first in some rounds
       if (chance(20)) flush_req = 1'b1;
     end
-    fill(0, spent);
-    drain(spent);
+    fill(0);
+    drain();
     if (flush_after_pick < 20) fail($sformatf("only %0d flushes right after a pick", flush_after_pick));
     figures = $sformatf("flushes=%0d at_high_use=%0d after_pick=%0d %s", flushes, flushed_full, flush_after_pick,
                         counts());
@@ -631,24 +630,23 @@ module ag_rxbuf_tb;
   // Phases that move the two free rings out of step, each round ending with a fill of both stores, which
   // needs every entry of each ring back.
   task automatic test_free_list(output string figures);
-    int unsigned fill_cycles[3];
-    int unsigned spent;
+    int unsigned fills[3];
     for (int round = 0; round < 3; round++) begin
       for (int phase = 0; phase < 20; phase++) begin
         set_random_traffic(20 + rand32() % 81);
         if (chance(30)) stall[rand32()%NumClasses] = 1'b1;
         run(1000 + rand32() % 3000);
       end
-      fill(0, fill_cycles[round]);
-      drain(spent);
-      fill(1, spent);
-      drain(spent);
+      fill(0);
+      fills[round] = fill_cycles;
+      drain();
+      fill(1);
+      drain();
     end
-    figures = $sformatf("fills=%0d,%0d,%0d %s", fill_cycles[0], fill_cycles[1], fill_cycles[2], counts());
+    figures = $sformatf("fills=%0d,%0d,%0d %s", fills[0], fills[1], fills[2], counts());
   endtask
 
   task automatic test_reset(output string figures);
-    int unsigned spent;
     for (int round = 0; round < 30; round++) begin
       set_random_traffic(50 + rand32() % 51);
       run(200 + rand32() % 1800);
@@ -657,8 +655,8 @@ module ag_rxbuf_tb;
       reset_req = 1'b1;
       run(ResetCycles + 4);
     end
-    fill(0, spent);
-    drain(spent);
+    fill(0);
+    drain();
     if (first_cycle_writes < 30) fail($sformatf("only %0d writes in a first cycle after reset", first_cycle_writes));
     figures = $sformatf("resets=%0d first_cycle_writes=%0d %s", resets, first_cycle_writes, counts());
   endtask
