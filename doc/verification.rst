@@ -56,7 +56,8 @@ PHY model. Each direction delays every lane's serial stream by its own skew of 0
 sent first, so a skew cuts words at any bit offset), then by a wire delay of 2 to 40 cycles plus one register
 stage. Dead lanes drive zero. Lane reversal gives receive lane ``p`` the word of transmit lane ``17 - p``. Bit
 errors are drawn per bit at a rate in parts per million per lane. Per test one set of skews, one wire delay
-and one set of dead lanes is drawn and applied to both directions. The sideband is a FIFO per direction with
+and one set of dead lanes is drawn and applied to both directions. The longest-wire tests shorten the common delay by the largest skew, so that
+the most skewed active lane delivers each word exactly 40 cycles after it left ``lane_tx_o``. The sideband is a FIFO per direction with
 a delay of 8 to 40 cycles and one message per cycle out. It drops messages at random at a rate, or the next
 ``n`` messages (or all) of one opcode, and it checks the CRC-8 of every message it carries with its own
 implementation.
@@ -171,9 +172,11 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - messages per flit histogram, longest run
    * - ``rate_x16``, ``_x8``, ``_x4``
      - 41 to 43
-     - one-slot message rate A to B over 8,000 cycles at least 95% of the rate table (1.0, 1.0 and 0.9375
-       messages per cycle)
-     - rate, histogram
+     - at the longest wire with the default credits, A to B over windows of 6,000 cycles with both directions
+       loaded: the three coherence classes with one-slot messages at least 95% of the rate table (1.0, 1.0 and
+       0.9375 messages per cycle), and at x16 the request class alone at least 0.95, the snoop class alone with
+       data and the stream alone at least 95% of 0.75; the default credit registers read back on both dies
+     - rate of each traffic, peak store use
    * - ``goodput_x16``
      - 51
      - stream goodput with full TKEEP at least 95% of 0.75 beats per cycle (122.88 Gb/s)
@@ -201,10 +204,26 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - link-up messages dropped, training failures
    * - ``coh_stall``
      - 101
-     - the coherence response sink of die B holds ready low for 5,000 cycles: no response is delivered, and
-       request and snoop keep at least half the pace they had in 4,000 cycles before the stall (our
-       threshold, the specification gives none)
-     - messages per class before and during the stall
+     - at the longest wire, the three coherence classes with 30% data: the response sink of die B and then
+       the request sink are held not ready, each other class must keep half of the rate measured in the 4,000
+       cycles before, in two windows of 4,000 cycles from 1,000 cycles into the stall, and the stalled class
+       delivers nothing
+     - rate per class before and in each window, peak store use
+   * - ``coh_data_mix``
+     - 111
+     - at the longest wire, coherence messages with and without data both ways with slow and stalled sinks,
+       every message checked by the model; both stores of both dies sampled against the advertised limits;
+       with every coherence sink stalled the stores settle at exactly the coherence reservations plus the pool
+       (messages all with data, then all without); the same after a cold link-up with small credits (head 2,
+       cap 16, pool 40, data 1, cap 6, pool 10, the response class capped at the pool), whose active
+       registers must read back
+     - peak store use, messages, relink cycles
+   * - ``stream_stall``
+     - 121
+     - at the longest wire, the stream with full TKEEP and the three coherence classes with data: the stream
+       sink of die B is held not ready, and each coherence class must keep half of its rate measured before, in
+       two windows of the stall
+     - rate per channel before and in each window, peak store use
 
 Every test starts from a reset of both dies, in which the first APB read of each die is started with the
 release of ``rst_ni`` and must complete after exactly two wait states with ``CTRL`` at 0x709. At its end every

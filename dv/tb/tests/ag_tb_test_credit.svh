@@ -156,14 +156,18 @@ endfunction
 
 // CREDIT CONFIGURATION
 // Written while the link is down and cold, so the next link-up advertises it. Every class gets the same
-// head values and every data class the same data values.
+// values of each kind, except that the response class may be capped at the whole pool.
 task automatic write_credits(input int unsigned die, input int unsigned head_reserved, input int unsigned head_cap,
                              input int unsigned data_reserved, input int unsigned data_cap,
-                             input int unsigned head_pool, input int unsigned data_pool);
+                             input int unsigned head_pool, input int unsigned data_pool, input bit response_pool_cap);
+  int unsigned head_cap_of;
+  int unsigned data_cap_of;
   for (int c = 0; c < NumClasses; c++) begin
-    reg_write(die, AddrHeadCredit0 + 12'(16 * c), (32'(head_cap) << 16) | 32'(head_reserved));
+    head_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? head_pool : head_cap;
+    data_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? data_pool : data_cap;
+    reg_write(die, AddrHeadCredit0 + 12'(16 * c), (32'(head_cap_of) << 16) | 32'(head_reserved));
     if (DataClasses[c])
-      reg_write(die, AddrDataCredit0 + 12'(16 * c), (32'(data_cap) << 16) | 32'(data_reserved));
+      reg_write(die, AddrDataCredit0 + 12'(16 * c), (32'(data_cap_of) << 16) | 32'(data_reserved));
   end
   reg_write(die, AddrPool, (32'(data_pool) << 16) | 32'(head_pool));
 endtask
@@ -171,16 +175,20 @@ endtask
 // every advertised field against the expected values, classes without data reading zero
 task automatic check_active(input int unsigned die, input int unsigned head_reserved, input int unsigned head_cap,
                             input int unsigned data_reserved, input int unsigned data_cap,
-                            input int unsigned head_pool, input int unsigned data_pool);
+                            input int unsigned head_pool, input int unsigned data_pool, input bit response_pool_cap);
   logic [31:0] value;
   logic [31:0] want;
+  int unsigned head_cap_of;
+  int unsigned data_cap_of;
   for (int c = 0; c < NumClasses; c++) begin
+    head_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? head_pool : head_cap;
+    data_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? data_pool : data_cap;
     reg_read(die, AddrHeadActive0 + 12'(16 * c), value);
-    want = (32'(head_cap) << 16) | 32'(head_reserved);
+    want = (32'(head_cap_of) << 16) | 32'(head_reserved);
     if (value !== want)
       tb_error($sformatf("die %s: HEAD_ACTIVE%0d reads %08h, expected %08h", die_name(die), c, value, want));
     reg_read(die, AddrDataActive0 + 12'(16 * c), value);
-    want = DataClasses[c] ? (32'(data_cap) << 16) | 32'(data_reserved) : 32'h0;
+    want = DataClasses[c] ? (32'(data_cap_of) << 16) | 32'(data_reserved) : 32'h0;
     if (value !== want)
       tb_error($sformatf("die %s: DATA_ACTIVE%0d reads %08h, expected %08h", die_name(die), c, value, want));
   end
@@ -203,8 +211,8 @@ task automatic test_rate_longest(input width_e max_width);
   five = 0.0;
   stream = 0.0;
   bring_up_longest(max_width);
-  check_active(DieA, 4, 128, 4, 128, 220, 232);
-  check_active(DieB, 4, 128, 4, 128, 220, 232);
+  check_active(DieA, 4, 128, 4, 128, 220, 232, 1'b0);
+  check_active(DieB, 4, 128, 4, 128, 220, 232, 1'b0);
   start_store_watch();
 
   coh_classes(3'b001, 0);
@@ -331,7 +339,7 @@ endtask
 
 // Coherence messages with and without data in all three classes, with slow and stalled sinks so that the
 // senders run at their caps. First the default credits, then a small configuration after a cold link-up
-// in which the data credits bind. Every message is checked by the reference model, and the stores are
+// in which the data credits bind and the response class is capped at the pool. Every message is checked by the reference model, and the stores are
 // watched against what the receiving die advertised.
 localparam int unsigned TightHeadReserved = 2;
 localparam int unsigned TightHeadCap = 16;
@@ -355,6 +363,56 @@ task automatic coh_mix_phases(input int unsigned phases);
   end
 endtask
 
+// Every coherence sink is held not ready while every source offers messages, all with data or all without.
+// The stores of each die must then settle at exactly what the peer may hold of each kind: the reservations of
+// the three coherence classes plus the pool. The bubble rule keeps the last shared entry from requests, so the
+// response class must not reach its cap first, which the small configuration avoids by capping it at the pool.
+// A message with data needs both kinds, so the smaller limit binds both stores.
+// messages of a coherence channel on the wire that have not reached the far port
+function automatic int unsigned sent_beyond(input int unsigned dir, input int unsigned chan);
+  int unsigned sent;
+  sent = (dir == 0) ? u_mon_ab.msgs_class[int'(CLS_CREQ) + chan - ChReq] : u_mon_ba.msgs_class[int'(CLS_CREQ) + chan - ChReq];
+  return sent - delivered(dir, chan);
+endfunction
+
+string outstanding_text;
+
+task automatic saturate(input bit with_data, input int unsigned head_full, input int unsigned data_full);
+  logic [31:0] value;
+  int unsigned want_heads;
+  int unsigned want_data;
+  for (int d = 0; d < NumDies; d++)
+    for (int c = 0; c < 3; c++) begin
+      coh_source(d, c, 1'b1, 100, with_data ? 100 : 0);
+      coh_sink(d, c, 100);
+    end
+  // the transmit queues turn over to the new kind of message first
+  repeat (1500) @(posedge clk);
+  for (int d = 0; d < NumDies; d++)
+    for (int c = 0; c < 3; c++) coh_sink(d, c, 0);
+  repeat (2500) @(posedge clk);
+  want_heads = with_data ? ((head_full < data_full) ? head_full : data_full) : head_full;
+  outstanding_text = "";
+  for (int dir = 0; dir < NumDirs; dir++)
+    for (int c = ChReq; c <= ChRsp; c++)
+      outstanding_text = {outstanding_text, $sformatf(" %s %s %0d", dir_name(dir), chan_name(c), sent_beyond(dir, c))};
+  want_data = with_data ? want_heads : 0;
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegStatus, value);
+    if (int'(value[StatusHeadUsedLsb+:9]) != want_heads)
+      tb_error($sformatf({"die %s: head store holds %0d entries with every coherence port stalled (%s), expected ",
+                          "%0d, messages sent and not delivered:%s"}, die_name(d), value[StatusHeadUsedLsb+:9],
+                         with_data ? "data" : "no data", want_heads, outstanding_text));
+    reg_read(d, AddrDataUsed, value);
+    if (int'(value[8:0]) != want_data)
+      tb_error($sformatf({"die %s: data store holds %0d entries with every coherence port stalled (%s), expected ",
+                          "%0d, messages sent and not delivered:%s"}, die_name(d), value[8:0],
+                         with_data ? "data" : "no data", want_data, outstanding_text));
+  end
+  for (int d = 0; d < NumDies; d++)
+    for (int c = 0; c < 3; c++) coh_sink(d, c, 100);
+endtask
+
 task automatic test_coh_data_mix();
   int unsigned default_peak[2];
   int unsigned delivered_default;
@@ -363,15 +421,14 @@ task automatic test_coh_data_mix();
   bring_up_longest(WIDTH_X16);
   start_store_watch();
 
-  coh_mix_phases(8);
+  coh_mix_phases(6);
+  saturate(1'b1, 3 * 4 + 220, 3 * 4 + 232);
+  saturate(1'b0, 3 * 4 + 220, 3 * 4 + 232);
+  coh_mix_phases(2);
   drain(40000);
   default_peak[0] = head_peak[1];
   default_peak[1] = data_peak[1];
   delivered_default = coh_delivered(0) + coh_delivered(1);
-  // the senders must have pressed on the pools, or the test shows nothing about the caps
-  if (head_peak[1] < 200 || data_peak[1] < 100)
-    tb_error($sformatf("die B stores peaked at %0d heads and %0d data entries, too far below the caps",
-                       head_peak[1], data_peak[1]));
 
   // small credits on both dies, taken up at a cold link-up
   watch_on = 0;
@@ -379,12 +436,12 @@ task automatic test_coh_data_mix();
   wait_link_down(DieA, 20000);
   for (int d = 0; d < NumDies; d++)
     write_credits(d, TightHeadReserved, TightHeadCap, TightDataReserved, TightDataCap, TightHeadPool,
-                  TightDataPool);
+                  TightDataPool, 1'b1);
   reg_write(DieA, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
   wait_link_up(200000, relink);
   for (int d = 0; d < NumDies; d++) begin
     check_active(d, TightHeadReserved, TightHeadCap, TightDataReserved, TightDataCap, TightHeadPool,
-                 TightDataPool);
+                 TightDataPool, 1'b1);
     reg_read(d, RegStatus, value);
     if (value[9]) tb_error($sformatf("die %s: credit_pending set after the cold link-up", die_name(d)));
     head_limit[d] = NumClasses * TightHeadReserved + TightHeadPool;
@@ -394,11 +451,11 @@ task automatic test_coh_data_mix();
   end
   watch_on = 1;
 
-  coh_mix_phases(6);
+  coh_mix_phases(5);
+  saturate(1'b1, 3 * TightHeadReserved + TightHeadPool, 3 * TightDataReserved + TightDataPool);
+  saturate(1'b0, 3 * TightHeadReserved + TightHeadPool, 3 * TightDataReserved + TightDataPool);
+  coh_mix_phases(2);
   drain(40000);
-  if (data_peak[1] < 6 * TightDataReserved + TightDataPool - 6)
-    tb_error($sformatf("die B data store peaked at %0d entries with the small credits, limit %0d", data_peak[1],
-                       data_limit[1]));
   figures = $sformatf({"default peak heads=%0d data=%0d msgs=%0d, small credits peak heads=%0d/%0d ",
                        "data=%0d/%0d msgs=%0d relink=%0d %s %s"}, default_peak[0], default_peak[1],
                       delivered_default, head_peak[1], head_limit[1], data_peak[1], data_limit[1],
