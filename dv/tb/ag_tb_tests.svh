@@ -419,6 +419,7 @@ class ag_tb_tests;
   // AXI bridge
 
   // receive buffer
+  `include "tests/ag_tb_test_credit.svh"
 
   // DISPATCH
   task automatic run_test(input string name);
@@ -449,12 +450,12 @@ class ag_tb_tests;
       "pattern_error":   test_pattern_error();
 
       // message rate and goodput
-      "msgmax_x16":      test_small_messages(WIDTH_X16, 0);
-      "msgmax_x8":       test_small_messages(WIDTH_X8, 0);
-      "msgmax_x4":       test_small_messages(WIDTH_X4, 0);
-      "rate_x16":        test_small_messages(WIDTH_X16, 1);
-      "rate_x8":         test_small_messages(WIDTH_X8, 1);
-      "rate_x4":         test_small_messages(WIDTH_X4, 1);
+      "msgmax_x16":      test_small_messages(WIDTH_X16);
+      "msgmax_x8":       test_small_messages(WIDTH_X8);
+      "msgmax_x4":       test_small_messages(WIDTH_X4);
+      "rate_x16":        test_rate_longest(WIDTH_X16);
+      "rate_x8":         test_rate_longest(WIDTH_X8);
+      "rate_x4":         test_rate_longest(WIDTH_X4);
       "goodput_x16":     test_goodput();
       "coh_stall":       test_coh_stall();
 
@@ -470,6 +471,8 @@ class ag_tb_tests;
       // AXI bridge
 
       // receive buffer
+      "coh_data_mix":    test_coh_data_mix();
+      "stream_stall":    test_stream_stall();
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -37,12 +37,13 @@ TB_TESTS += linkup_loss:91
 # AXI bridge
 
 # receive buffer
+TB_TESTS += coh_data_mix:111
+TB_TESTS += stream_stall:121
 
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := rate_x4:43
-TB_KNOWN_FAIL += coh_stall:101
+TB_KNOWN_FAIL := coh_data_mix:111
 
 # Testbench lint waivers are in tb.vlt, each with its reason
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
