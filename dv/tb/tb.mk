@@ -43,12 +43,13 @@ TB_TESTS += align_wait:131
 # AXI bridge
 
 # receive buffer
+TB_TESTS += coh_data_mix:111
+TB_TESTS += stream_stall:121
 
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := rate_x4:43
-TB_KNOWN_FAIL += coh_stall:101
+TB_KNOWN_FAIL := coh_data_mix:111
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
