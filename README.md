@@ -58,7 +58,9 @@ testbench's CRC expectations.
 | `make elab` | Yosys reads the whole design, fails on a latch, loop, undriven or multiply driven net |
 | `make test-unit` | `ag_lane` and `ag_rxbuf` testbenches |
 | `make test-top` | two dies through the PHY model, every top-level test on its fixed seed |
-| `make mutants-ci` | the planted faults of the units whose own tests pass |
+| `make tb-build` | the top-level testbench alone |
+| `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
+| `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make ci` | the test command: lint, elab, test and mutants-ci |
 
@@ -82,11 +84,51 @@ wire delay and lane faults.
 | Lane deskew | 96 UI | 224 UI by construction, 0 to 96 UI run | `make test-unit` (lane_skew), `make test-top` (lanes) |
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
-| Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
+| Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
+| CI on 8 cores | aim 10 minutes, at most 15 | CIMEASURE | `make JOBS=8 ci` |
+| Planted faults of ag_lane | all killed or proved equivalent | 4 killed, 1 waived as equivalent | `make mutants-ci` |
+| Planted faults of ag_flit, ag_arb (ag_wrr, ag_credit), ag_proto and ag_regs | all killed or proved equivalent | 9 killed, 1 waived as equivalent | `make mutants-ci` |
+| Planted faults of ag_train | all killed or proved equivalent | 4 killed, 2 survived (M09, M19, see known issues) | `make mutants` |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
 
-`make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
+`make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
+
+## Planted faults
+
+The faults in `dv/mutants/table.tsv` are drawn by `dv/mutants/draw.sh` and committed before any run.
+`dv/mutants/run.sh` applies each one to its own copy of the tree, all copies taken from one snapshot, and runs
+the make target or the single top-level test named in its row (`test-top:NAME:SEED`). The old text of a row is
+searched in its file and the occurrence nearest the recorded line is taken, so rows survive moved lines. A row
+whose text is gone, or found twice at the same distance, is reported as such and fails the target.
+
+- A kill is a FAIL line from the test, the testbench's cycle watchdog included. A failed build or a wall-clock
+  time-out is not a kill, and neither fails silently.
+- Every test a row names must pass on the copy without a fault first.
+- The fault builds share a compiler cache (ccache) and compile each generated C++ file on its own, so a copy
+  recompiles only the files its fault changed. In a run of the 16 top-level rows 81 percent of the compiles
+  came from the cache.
+- A survivor is either killed by a new or sharper test or proved equivalent with `dv/mutants/prove.sh` (eqy)
+  and listed in `dv/mutants/waivers.tsv` with its reason, two at most.
+
+| Row | Unit | Result | Test |
+| --- | --- | --- | --- |
+| M01 | ag_regs | killed | marker_count |
+| M02 | ag_train | killed | retrain |
+| M03 | ag_wrr | killed (grant assertion) | link_x16 and every other test |
+| M06 | ag_flit | killed | link_x16 and every other test |
+| M08 | ag_proto | killed | link_x16 and every other test |
+| M09 | ag_train | survived | none (known issues) |
+| M10 | ag_train | killed | align_wait |
+| M11 | ag_train | killed | link_x8, lanes seed 15, linkup_loss, marker_count |
+| M13 | ag_flit | killed | link_x16 and every other test |
+| M15 | ag_flit | killed | link_x16 and every other test |
+| M16 | ag_wrr | killed | lanes and the message rate tests |
+| M17 | ag_credit | waived, proved equivalent with eqy | |
+| M19 | ag_train | survived | none (known issues) |
+| M20 | ag_train | killed | link_x16 and every other test |
+| M21 | ag_flit | killed | link_x16 and every other test |
+| M22 | ag_flit | killed | link_x16 and every other test |
 
 ## Known issues
 
@@ -99,7 +141,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
-| Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
+| Two planted faults of ag_train survive, so its rows stay out of `make mutants-ci` | M09 lengthens the pattern test window by one cycle. The window opens at a point inside the die that the testbench cannot see, and a wrong word just before it can also fail a lane through its alignment, so no test measures the window length yet. M19 adds an iteration past the last lane to the lane-count loop, which only reads beyond the mask and leaves the counts unchanged in simulation. It is not waived because the two waivers are taken by M17 and M18. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
 | Transfers lost in flight at a die reset are counted by neither die | `CNT_DROPPED` and `CNT_COH_LOST` count only what the sender's queues drop. |
 | The replay models read the nak request to `ag_lane` as a level sampled at insertion | `ag_lane` takes a one-cycle request and keeps the newest sequence. The two are reconciled when replay lands. |
