@@ -85,7 +85,7 @@ wire delay and lane faults.
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| CI on 8 cores | aim 10 minutes, at most 15 | 27.7 minutes with load average 9 to 22 from other builds (missed, see known issues) | `make JOBS=8 ci` |
+| CI on 8 cores | aim 10 minutes, at most 15 | 12.8 minutes with load average 5 to 10 from other builds (aim missed, see known issues) | `make JOBS=8 ci` |
 | Planted faults of ag_lane | all killed or proved equivalent | 4 killed, 1 waived as equivalent | `make mutants-ci` |
 | Planted faults of ag_flit, ag_arb (ag_wrr, ag_credit), ag_proto and ag_regs | all killed or proved equivalent | 9 killed, 1 waived as equivalent | `make mutants-ci` |
 | Planted faults of ag_train | all killed or proved equivalent | 4 killed, 2 survived (M09, M19, see known issues) | `make mutants` |
@@ -142,6 +142,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Two planted faults of ag_train survive, so its rows stay out of `make mutants-ci` | M09 lengthens the pattern test window by one cycle. The window opens at a point inside the die that the testbench cannot see, and a wrong word just before it can also fail a lane through its alignment, so no test measures the window length yet. M19 adds an iteration past the last lane to the lane-count loop, which only reads beyond the mask and leaves the counts unchanged in simulation. It is not waived because the two waivers are taken by M17 and M18. |
-| `make ci` took 27.7 minutes on 8 cores against at most 15 | The run shared the machine with other builds (load average 9 to 22). Lint and elaboration took 3 minutes, the unit benches 2, the top-level build 3 and its tests 24 s. The planted faults took 19 minutes, 11 of them for the fault-free build that seeds the compiler cache and checks each named test, and 8 for the 16 fault builds, four at a time. A run on an idle machine has not been made. |
+| `make ci` misses its ten-minute aim: 12.8 minutes on 8 cores | Lint and elaboration took 2.4 minutes, the unit benches and the top-level build 2.6, the top-level tests 14 s and the planted faults 7.6, of which the fault-free build that seeds the compiler cache and checks each named test is about half. The run shared the machine with other builds (load average 5 to 10). An earlier run at load average 9 to 22 took 27.7 minutes. |
 | Transfers lost in flight at a die reset are counted by neither die | `CNT_DROPPED` and `CNT_COH_LOST` count only what the sender's queues drop. |
 | The replay models read the nak request to `ag_lane` as a level sampled at insertion | `ag_lane` takes a one-cycle request and keeps the newest sequence. The two are reconciled when replay lands. |
