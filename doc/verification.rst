@@ -56,11 +56,11 @@ PHY model. Each direction delays every lane's serial stream by its own skew of 0
 sent first, so a skew cuts words at any bit offset), then by a wire delay of 2 to 40 cycles plus one register
 stage. Dead lanes drive zero. Lane reversal gives receive lane ``p`` the word of transmit lane ``17 - p``. Bit
 errors are drawn per bit at a rate in parts per million per lane. Per test one set of skews, one wire delay
-and one set of dead lanes is drawn and applied to both directions. The longest-wire tests shorten the common delay by the largest skew, so that
-the most skewed active lane delivers each word exactly 40 cycles after it left ``lane_tx_o``. The sideband is a FIFO per direction with
-a delay of 8 to 40 cycles and one message per cycle out. It drops messages at random at a rate, or the next
-``n`` messages (or all) of one opcode, and it checks the CRC-8 of every message it carries with its own
-implementation.
+and one set of dead lanes is drawn and applied to both directions. The longest-wire tests shorten the common
+delay by the largest skew, so that the most skewed active lane delivers each word exactly 40 cycles after it
+left ``lane_tx_o``. The sideband is a FIFO per direction with a delay of 8 to 40 cycles and one message per
+cycle out. It drops messages at random at a rate, or the next ``n`` messages (or all) of one opcode, and it
+checks the CRC-8 of every message it carries with its own implementation.
 
 Agents. Stream sources send packets of 1 to 8 beats with random TID, TDEST, TKEEP (never all zero) and data,
 keep their beat stable until it is taken, and finish the open packet before they stop. Coherence sources send
@@ -202,12 +202,12 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - after a reset of die B, every link-up message from A is dropped until a training fails; both dies must
        then come up cold (payload sequence 0 both ways) and traffic must work
      - link-up messages dropped, training failures
-   * - ``coh_stall``
-     - 101
-     - at the longest wire, the three coherence classes with 30% data: the response sink of die B and then
-       the request sink are held not ready, each other class must keep half of the rate measured in the 4,000
-       cycles before, in two windows of 4,000 cycles from 1,000 cycles into the stall, and the stalled class
-       delivers nothing
+   * - ``coh_stall``, ``coh_stall_x4``
+     - 101, 102
+     - at the longest wire, the three coherence classes (x16 with 30% data, x4 with one-slot messages): the
+       response sink of die B and then the request sink are held not ready, each other class must keep half of
+       the rate measured in the 4,000 cycles before, in two windows of 4,000 cycles from 1,000 cycles into the
+       stall, and the stalled class delivers nothing
      - rate per class before and in each window, peak store use
    * - ``coh_data_mix``
      - 111
@@ -218,9 +218,9 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
        cap 16, pool 40, data 1, cap 6, pool 10, the response class capped at the pool), whose active
        registers must read back
      - peak store use, messages, relink cycles
-   * - ``stream_stall``
-     - 121
-     - at the longest wire, the stream with full TKEEP and the three coherence classes with data: the stream
+   * - ``stream_stall``, ``stream_stall_x4``
+     - 121, 122
+     - at x16 and x4 and the longest wire, the stream with full TKEEP and the three coherence classes with data: the stream
        sink of die B is held not ready, and each coherence class must keep half of its rate measured before, in
        two windows of the stall
      - rate per channel before and in each window, peak store use

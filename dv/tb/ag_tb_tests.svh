@@ -457,7 +457,7 @@ class ag_tb_tests;
       "rate_x8":         test_rate_longest(WIDTH_X8);
       "rate_x4":         test_rate_longest(WIDTH_X4);
       "goodput_x16":     test_goodput();
-      "coh_stall":       test_coh_stall();
+      "coh_stall":       test_coh_stall(WIDTH_X16);
 
       // resets, retrain and sideband loss
       "reset_a":         test_die_reset(DieA);
@@ -472,7 +472,9 @@ class ag_tb_tests;
 
       // receive buffer
       "coh_data_mix":    test_coh_data_mix();
-      "stream_stall":    test_stream_stall();
+      "stream_stall":    test_stream_stall(WIDTH_X16);
+      "coh_stall_x4":    test_coh_stall(WIDTH_X4);
+      "stream_stall_x4": test_stream_stall(WIDTH_X4);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

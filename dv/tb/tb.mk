@@ -39,6 +39,7 @@ TB_TESTS += linkup_loss:91
 # receive buffer
 TB_TESTS += coh_data_mix:111
 TB_TESTS += stream_stall:121
+TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the

@@ -9,7 +9,7 @@ localparam logic [11:0] AddrPool = 12'h390;
 localparam logic [11:0] AddrPoolActive = 12'h394;
 localparam logic [11:0] AddrDataUsed = 12'h398;
 localparam int unsigned StatusHeadUsedLsb = 16;
-localparam logic [NumClasses-1:0] DataClasses = 9'b1_1110_1010;
+localparam logic [NumClasses-1:0] SpecDataClasses = 9'b1_1110_1010;
 
 // RATE WINDOWS
 real window_rate[NumChans];
@@ -166,7 +166,7 @@ task automatic write_credits(input int unsigned die, input int unsigned head_res
     head_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? head_pool : head_cap;
     data_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? data_pool : data_cap;
     reg_write(die, AddrHeadCredit0 + 12'(16 * c), (32'(head_cap_of) << 16) | 32'(head_reserved));
-    if (DataClasses[c])
+    if (SpecDataClasses[c])
       reg_write(die, AddrDataCredit0 + 12'(16 * c), (32'(data_cap_of) << 16) | 32'(data_reserved));
   end
   reg_write(die, AddrPool, (32'(data_pool) << 16) | 32'(head_pool));
@@ -188,7 +188,7 @@ task automatic check_active(input int unsigned die, input int unsigned head_rese
     if (value !== want)
       tb_error($sformatf("die %s: HEAD_ACTIVE%0d reads %08h, expected %08h", die_name(die), c, value, want));
     reg_read(die, AddrDataActive0 + 12'(16 * c), value);
-    want = DataClasses[c] ? (32'(data_cap_of) << 16) | 32'(data_reserved) : 32'h0;
+    want = SpecDataClasses[c] ? (32'(data_cap_of) << 16) | 32'(data_reserved) : 32'h0;
     if (value !== want)
       tb_error($sformatf("die %s: DATA_ACTIVE%0d reads %08h, expected %08h", die_name(die), c, value, want));
   end
@@ -252,16 +252,17 @@ task automatic test_rate_longest(input width_e max_width);
 endtask
 
 // Isolation: a class held not ready at die B, first the response class and then the request class. Each
-// other class must keep half of the rate measured just before, in two windows of the stall.
-task automatic test_coh_stall();
+// other class must keep half of the rate measured just before, in two windows of the stall. At x4 the
+// messages carry no data, because one-slot messages there need the most head credits.
+task automatic test_coh_stall(input width_e max_width);
   real unstalled[NumChans];
   real during[2][NumChans];
   int unsigned stalled_count[2];
   string text;
-  bring_up_longest(WIDTH_X16);
+  bring_up_longest(max_width);
   start_store_watch();
-  traffic(0, 1, 100, 100, 30, 0);
-  text = "";
+  traffic(0, 1, 100, 100, (max_width == WIDTH_X4) ? 0 : 30, 0);
+  text = $sformatf("x%0d ", width_lanes(max_width));
 
   for (int round = 0; round < 2; round++) begin
     int unsigned held;
@@ -299,12 +300,12 @@ endtask
 
 // The stream sink of die B stalls while coherence messages with data run beside the stream. Each coherence
 // class must keep half of the rate measured just before, in two windows of the stall.
-task automatic test_stream_stall();
+task automatic test_stream_stall(input width_e max_width);
   real unstalled[NumChans];
   real during[2][NumChans];
   int unsigned stalled_count[2];
   string text;
-  bring_up_longest(WIDTH_X16);
+  bring_up_longest(max_width);
   start_store_watch();
   traffic(1, 1, 100, 100, 100, 1);
 
@@ -319,7 +320,7 @@ task automatic test_stream_stall();
   stalled_count[1] = window_count[ChStream];
   g_die[1].u_stream_sink.ready_pct = 100;
 
-  text = "";
+  text = $sformatf("x%0d ", width_lanes(max_width));
   for (int c = 0; c < NumChans; c++) begin
     text = {text, $sformatf("%s %.3f/%.3f/%.3f ", chan_name(c), unstalled[c], during[0][c], during[1][c])};
     if (c == ChStream) continue;

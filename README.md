@@ -74,7 +74,8 @@ wire delay and lane faults.
 | One class alone at x16, 40-cycle wire, default credits: one-slot request, five-slot snoop with data, stream | 1.0, 0.75, 0.75 | 1.000, 0.750, 0.750 | `make test-top` (rate_x16) |
 | One-slot request class alone at x8, x4, 40-cycle wire, default credits | none set | 0.900, 0.710 | `make test-top` (rate_x8, rate_x4) |
 | Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.329 to 0.371, snoop 0.327 to 0.374 per cycle; request stalled: snoop 0.330 to 0.352, response 0.342 to 0.397 (lowest window) | `make test-top` (coh_stall) |
-| Coherence classes (all with data) beside a stalled stream at x16, 40-cycle wire | at least half the rate before the stall | request 0.188 to 0.247, snoop 0.188 to 0.228, response 0.187 to 0.251 per cycle (lowest window) | `make test-top` (stream_stall) |
+| One-slot coherence classes at x4 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.265; request stalled: snoop 0.312 to 0.251, response 0.312 to 0.283 (lowest window) | `make test-top` (coh_stall_x4) |
+| Coherence classes (all with data) beside a stalled stream, 40-cycle wire | at least half the rate before the stall | x16: request 0.188 to 0.247, snoop 0.188 to 0.228, response 0.187 to 0.251 per cycle; x4: each 0.047 to 0.055 (lowest window) | `make test-top` (stream_stall, stream_stall_x4) |
 | Far stores with every coherence port stalled, default credits | three coherence reservations plus the pool | 232 heads and 232 data entries (all with data), 232 and 0 (none with data), on both dies | `make test-top` (coh_data_mix) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,121 in a row), 15 | `make test-top` (msgmax_*) |
 | Cold link-up from reset | none set | 1,210 to 1,384 cycles | `make test-top` (link_*) |
@@ -85,7 +86,7 @@ wire delay and lane faults.
 | Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
 
-`make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
+`make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
 
 ## Known issues
