@@ -386,8 +386,8 @@ Default configuration and wire delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The link supports a wire delay of up to 40 cycles in each direction, counted from a lane word leaving one die's
-``lane_tx_o`` to its arrival at the other die's ``lane_rx_i``. This covers the range of the time transfer (8 to
-40 cycles). The reset values of the credit registers reserve 4 head credits for every class and 4 data credits
+``lane_tx_o`` to the arrival of the least delayed lane at the other die's ``lane_rx_i``. The lane skew of up to
+96 UI comes on top of it. This covers the range of the time transfer (8 to 40 cycles). The reset values of the credit registers reserve 4 head credits for every class and 4 data credits
 for each data class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class
 at 128 shared credits of each kind. With both dies at these values and any wire delay up to 40 cycles:
 

@@ -540,7 +540,9 @@ Rules:
 * Writes. A message of class 0 to 8 is written when ``wr_valid_i`` is high and ``flush_i`` is low. A message
   longer than one slot is a data message and takes one data entry besides its head entry. A write that finds
   the head store full, or a data message that finds the data store full, is dropped whole and
-  ``overflow_o`` pulses in the next cycle. Writes of class 9 to 15 are not allowed (an assertion fires).
+  ``overflow_o`` pulses in the next cycle. Fullness is judged on the registered counts, so a write in the cycle
+  in which a read frees the last entry is still dropped. Writes of class 9 to 15 are not allowed (an assertion
+  fires).
 * Read pick. In each cycle without ``flush_i`` one class is picked among those with ``class_heads_o`` nonzero
   and ``rd_class_ready_i`` set. If any such class has ``rd_first_i`` set, the pick is made among those only.
   Within the chosen set the pick is round robin: the first class above the last class picked, wrapping from 8
@@ -589,7 +591,10 @@ its weight of picks per round and moves its pointer past every grant, so classes
 Owed counts are 9 bits per credit code and rise two cycles after a read is picked. The header return (most owed
 code, ties to the lower code, at most 255) and both link message triggers are registered from the previous
 cycle's counts and held low for one cycle after any decrease, so a registered count is never above what is
-owed. A header take while the return is invalid carries nothing.
+owed. A header take while the return is invalid carries nothing. The flit sender may decide on a payload flit
+for its header credit alone and take the credit a cycle later, so a link message taken while the header return
+is offered leaves the offered amount owed, and the offer stays valid and unchanged into the next cycle. An empty
+payload flit therefore never goes out.
 
 .. list-table:: Latencies
    :header-rows: 1

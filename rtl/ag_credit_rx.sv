@@ -53,16 +53,21 @@ module ag_credit_rx
 
   // OWED COUNTS
   // The header amount is taken from a count at least as large, because the header registers are held
-  // invalid for a cycle after every decrease.
+  // invalid for a cycle after every decrease. The one exception is a link take while a header return is
+  // offered. The flit sender may already have committed a payload flit to that return, so the link message
+  // leaves the offered amount owed and the offer stays valid.
   owed_t     [NumCreditCodes-1:0] avail;
   owed_t     [NumCreditCodes-1:0] owed_base;
+  owed_t     [NumCreditCodes-1:0] kept;
   credit_t   [NumCreditCodes-1:0] link_count;
   code_vec_t                      freed;
   logic                           hdr_taken;
+  logic                           hdr_hold;
   logic                           decrease;
 
   // A take while the header return is invalid carries nothing, so it changes nothing.
   assign hdr_taken = hdr_take_i && hdr_valid_q;
+  assign hdr_hold  = hdr_valid_q && !hdr_taken;
   assign decrease  = hdr_taken || link_take_i;
 
   // CODES
@@ -79,9 +84,10 @@ module ag_credit_rx
       if (hdr_taken && 32'(hdr_code_q) == c) begin
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
       end
-      link_count[c] = (avail[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c]);
+      kept[c] = (hdr_hold && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
+      link_count[c] = (avail[c] - kept[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - kept[c]);
 
-      owed_base[c]  = avail[c];
+      owed_base[c] = avail[c];
       if (link_take_i) begin
         owed_base[c] = avail[c] - owed_t'(link_count[c]);
       end
@@ -159,12 +165,14 @@ module ag_credit_rx
         multi_q     <= 1'b0;
         urgent_q    <= 1'b0;
       end else begin
-        owed_q      <= owed_d;
-        hdr_valid_q <= (best.count != '0) && !decrease;
-        hdr_code_q  <= best.cls;
-        hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
-        multi_q     <= ((owed_any & (owed_any - code_vec_t'(1))) != '0) && !decrease;
-        urgent_q    <= (owed_high != '0) && !decrease;
+        owed_q <= owed_d;
+        if (!(link_take_i && hdr_hold)) begin
+          hdr_valid_q <= (best.count != '0) && !decrease;
+          hdr_code_q  <= best.cls;
+          hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
+        end
+        multi_q  <= ((owed_any & (owed_any - code_vec_t'(1))) != '0) && !decrease;
+        urgent_q <= (owed_high != '0) && !decrease;
       end
     end
   end
@@ -206,6 +214,8 @@ module ag_credit_rx
   `AG_ASSERT(FreedOneHot, $onehot0(freed_head_i))
   `AG_ASSERT(FreedDataWithHead, (freed_data_i & ~freed_head_i) == '0)
   `AG_ASSERT(LinkTakeOwes, link_take_i |-> owed_q != '0)
+  `AG_ASSERT(OfferKeptOverLink, link_take_i && hdr_hold |=> hdr_valid_o && $stable
+                                ({hdr_code_o, hdr_count_o}))
   `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
 
@@ -218,6 +228,7 @@ module ag_credit_rx
   `AG_COVER(TakeWhileInvalid, hdr_take_i && !hdr_valid_o)
   `AG_COVER(HdrTakeWithFree, hdr_taken && hdr_freed)
   `AG_COVER(UrgentRaised, urgent_q)
+  `AG_COVER(LinkWhileOffered, link_take_i && hdr_hold)
 `endif
 
 endmodule
