@@ -56,9 +56,10 @@ PHY model. Each direction delays every lane's serial stream by its own skew of 0
 sent first, so a skew cuts words at any bit offset), then by a wire delay of 2 to 40 cycles plus one register
 stage. Dead lanes drive zero. Lane reversal gives receive lane ``p`` the word of transmit lane ``17 - p``. Bit
 errors are drawn per bit at a rate in parts per million per lane. Per test one set of skews, one wire delay
-and one set of dead lanes is drawn and applied to both directions. The longest-wire tests shorten the common
-delay by the largest skew, so that the most skewed active lane delivers each word exactly 40 cycles after it
-left ``lane_tx_o``. The sideband is a FIFO per direction with a delay of 8 to 40 cycles and one message per
+and one set of dead lanes is drawn and applied to both directions. The longest-wire tests set the common delay
+to 40 cycles, the longest the specification allows, and the least skewed active lane to no skew, so that the
+least delayed lane delivers each word exactly 40 cycles after it left ``lane_tx_o`` and the others come later
+by their drawn skew. The sideband is a FIFO per direction with a delay of 8 to 40 cycles and one message per
 cycle out. It drops messages at random at a rate, or the next ``n`` messages (or all) of one opcode, and it
 checks the CRC-8 of every message it carries with its own implementation.
 

@@ -134,30 +134,31 @@ module ag_tb_phy
   end
 
   // LONGEST WIRE
-  // Sets both directions so that the most skewed of the first `lanes` lanes delivers each word exactly
-  // `cycles` after it left lane_tx_o. A skew of s UI holds back the last bit of a word by ceil(s / 32) cycles,
-  // so the common delay is shortened by that much. Returns the shorter of the two common delays.
+  // Sets both directions to a common delay of `cycles` with the drawn skews on top. The least skewed of the
+  // first `lanes` lanes is set to no skew, so that the least delayed lane delivers each word exactly `cycles`
+  // after it left lane_tx_o. Returns the common delay.
   function automatic int unsigned longest_wire(input int unsigned cycles, input int unsigned lanes);
-    int unsigned shortest;
-    shortest = MaxDelay;
+    int unsigned least;
     for (int d = 0; d < NumDirs; d++) begin
-      wire_delay[d] = cycles - late_words(d, lanes);
-      if (wire_delay[d] < shortest) shortest = wire_delay[d];
+      least = 0;
+      for (int p = 1; p < NumLanes; p++) if (p < lanes && skew[d][p] < skew[d][least]) least = p;
+      skew[d][least] = 0;
+      wire_delay[d] = cycles;
     end
-    return shortest;
+    return cycles;
   endfunction
 
-  function automatic int unsigned late_words(input int unsigned dir, input int unsigned lanes);
+  // lane_tx_o to lane_rx_i of a whole word on the least or most delayed of the first `lanes` lanes. A skew of
+  // s UI holds back the last bit of a word by ceil(s / 32) cycles.
+  function automatic int unsigned arrival(input int unsigned dir, input int unsigned lanes, input bit latest);
     int unsigned late;
-    late = 0;
-    for (int p = 0; p < NumLanes; p++)
-      if (p < lanes && (skew[dir][p] + LaneW - 1) / LaneW > late) late = (skew[dir][p] + LaneW - 1) / LaneW;
-    return late;
-  endfunction
-
-  // lane_tx_o to lane_rx_i on the slowest of the first `lanes` lanes
-  function automatic int unsigned arrival(input int unsigned dir, input int unsigned lanes);
-    return wire_delay[dir] + late_words(dir, lanes);
+    int unsigned words;
+    late = latest ? 0 : MaxSkew;
+    for (int p = 0; p < NumLanes; p++) begin
+      words = (skew[dir][p] + LaneW - 1) / LaneW;
+      if (p < lanes && (latest ? words > late : words < late)) late = words;
+    end
+    return wire_delay[dir] + late;
   endfunction
 
   // SIDEBAND

@@ -77,8 +77,12 @@ task automatic coh_classes(input logic [2:0] classes, input int unsigned data_pc
 endtask
 
 // BRING-UP AT THE LONGEST WIRE
-// The most skewed active lane delivers its words exactly LongestWire cycles after they were sent.
+// The least delayed active lane delivers its words exactly LongestWire cycles after they were sent, and the
+// other lanes later by their skew.
+int unsigned longest_lanes;
+
 task automatic bring_up_longest(input width_e max_width);
+  longest_lanes = width_lanes(max_width);
   draw_phy(1'b0, 0, 1'b0);
   wire_delay = u_phy.longest_wire(LongestWire, width_lanes(max_width));
   reset_both(16);
@@ -90,14 +94,15 @@ task automatic bring_up_longest(input width_e max_width);
   wait_link_up(200000, linkup_cycles);
   check_link_shape(width_lanes(max_width));
   for (int d = 0; d < NumDirs; d++)
-    if (u_phy.arrival(d, width_lanes(max_width)) != LongestWire)
-      tb_error($sformatf("%s: slowest lane arrives after %0d cycles, not %0d", dir_name(d),
-                         u_phy.arrival(d, width_lanes(max_width)), LongestWire));
+    if (u_phy.arrival(d, width_lanes(max_width), 1'b0) != LongestWire)
+      tb_error($sformatf("%s: least delayed lane arrives after %0d cycles, not %0d", dir_name(d),
+                         u_phy.arrival(d, width_lanes(max_width), 1'b0), LongestWire));
 endtask
 
 function automatic string longest_figures();
-  return $sformatf("wire=%0d common=%0d,%0d rtt=%0d one_way=%0d", LongestWire, u_phy.wire_delay[0],
-                   u_phy.wire_delay[1], rtt[0][15:0], rtt[0][31:16]);
+  return $sformatf("wire=%0d latest_lane=%0d,%0d rtt=%0d one_way=%0d", LongestWire,
+                   u_phy.arrival(0, longest_lanes, 1'b1), u_phy.arrival(1, longest_lanes, 1'b1), rtt[0][15:0],
+                   rtt[0][31:16]);
 endfunction
 
 // STORE WATCH

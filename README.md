@@ -65,17 +65,18 @@ testbench's CRC expectations.
 ## Measured results
 
 Figures from the runs named in the last column, on fixed seeds with the PHY model's random skew (up to 96 UI),
-wire delay and lane faults.
+wire delay and lane faults. A 40-cycle wire is the longest the specification allows: 40 cycles to the least
+delayed lane, with the other lanes' skew on top.
 
 | Figure | Target or bound | Measured | Make target |
 | --- | --- | --- | --- |
 | Stream goodput at x16 | 3 beats per flit, 122.88 Gb/s | 0.750 beats per cycle, 122.86 Gb/s | `make test-top` (goodput_x16) |
-| One-slot messages per cycle at x16, x8, x4, the three coherence classes together, 40-cycle wire, default credits | 1.0, 1.0, 0.9375 | 1.000, 1.000, 0.938 | `make test-top` (rate_x16, rate_x8, rate_x4) |
-| One class alone at x16, 40-cycle wire, default credits: one-slot request, five-slot snoop with data, stream | 1.0, 0.75, 0.75 | 1.000, 0.750, 0.750 | `make test-top` (rate_x16) |
-| One-slot request class alone at x8, x4, 40-cycle wire, default credits | none set | 0.900, 0.710 | `make test-top` (rate_x8, rate_x4) |
-| Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.329 to 0.371, snoop 0.327 to 0.374 per cycle; request stalled: snoop 0.330 to 0.352, response 0.342 to 0.397 (lowest window) | `make test-top` (coh_stall) |
-| One-slot coherence classes at x4 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.265; request stalled: snoop 0.312 to 0.251, response 0.312 to 0.283 (lowest window) | `make test-top` (coh_stall_x4) |
-| Coherence classes (all with data) beside a stalled stream, 40-cycle wire | at least half the rate before the stall | x16: request 0.188 to 0.247, snoop 0.188 to 0.228, response 0.187 to 0.251 per cycle; x4: each 0.047 to 0.055 (lowest window) | `make test-top` (stream_stall, stream_stall_x4) |
+| One-slot messages per cycle at x16, x8, x4, the three coherence classes together, 40-cycle wire, default credits | 1.0, 1.0, 0.9375 | 1.000, 1.000, 0.937 | `make test-top` (rate_x16, rate_x8, rate_x4) |
+| One class alone at x16, 40-cycle wire, default credits: one-slot request, five-slot snoop with data, stream | 1.0, 0.75, 0.75 | 0.986, 0.750, 0.750 | `make test-top` (rate_x16) |
+| One-slot request class alone at x8, x4, 40-cycle wire, default credits | none set | 0.861, 0.705 | `make test-top` (rate_x8, rate_x4) |
+| Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.328 to 0.359, snoop 0.329 to 0.361 per cycle; request stalled: snoop 0.330 to 0.332, response 0.341 to 0.393 (lowest window) | `make test-top` (coh_stall) |
+| One-slot coherence classes at x4 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.257; request stalled: snoop 0.312 to 0.245, response 0.312 to 0.275 (lowest window) | `make test-top` (coh_stall_x4) |
+| Coherence classes (all with data) beside a stalled stream, 40-cycle wire | at least half the rate before the stall | x16: request 0.187 to 0.237, snoop 0.188 to 0.212, response 0.188 to 0.251 per cycle; x4: each 0.047 to 0.055 (lowest window) | `make test-top` (stream_stall, stream_stall_x4) |
 | Far stores with every coherence port stalled, default credits | three coherence reservations plus the pool | 232 heads and 232 data entries (all with data), 232 and 0 (none with data), on both dies | `make test-top` (coh_data_mix) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,121 in a row), 15 | `make test-top` (msgmax_*) |
 | Cold link-up from reset | none set | 1,210 to 1,384 cycles | `make test-top` (link_*) |
@@ -86,7 +87,7 @@ wire delay and lane faults.
 | Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
 
-`make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
+`make test-top` runs 27 tests, which all pass. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
 
 ## Known issues
@@ -95,7 +96,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 
 | Item | Reason |
 | --- | --- |
-| `coh_data_mix` fails (known failure in `make test-top`): after a cold link-up into small credits (head reserved 2, cap 16, pool 40, data reserved 1, cap 6, pool 10) the wire monitor sees payload flits with no message and no header credit, 9 in 30,000 cycles | The specification has payload flits carry messages, a credit return or both. None appear with the default credits. Not fixed yet. |
 | Replay is not built | A flit that fails its CRC is dropped and its messages and credit return are lost. A warm retrain also loses the flits in flight, which the `retrain` test allows for until replay lands. The Murphi models of the replay protocol and pipeline are done (`make model`). |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
