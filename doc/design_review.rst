@@ -116,8 +116,8 @@ is not built yet, the row says which.
        with head and data credits. The specification sets the longest wire at 40 cycles one way, and the
        default caps give a class alone its full rate at x16 there and leave the other classes half their
        rate while one class is stalled.
-     - ``rate_x16``, ``rate_x8``, ``rate_x4`` and ``coh_stall`` with the default configuration at the
-       40-cycle wire.
+     - ``rate_x16``, ``rate_x8``, ``rate_x4``, ``coh_stall`` and ``coh_stall_x4`` with the default
+       configuration at the 40-cycle wire.
    * - R14
      - A first version of the change kept the coherence classes in one-slot entries, but a coherence message
        carries 64 bytes of data when its flag is set. A response with data must drop 512 bits or take five
@@ -135,8 +135,8 @@ is not built yet, the row says which.
        misses the isolation rule.
      - medium
      - The data store has 256 entries.
-     - ``stream_stall``: the stream sink stalled at the far die while the other data classes run, each
-       keeping at least half its rate. The W case waits for the AXI bridge.
+     - ``stream_stall`` and ``stream_stall_x4``: the stream sink stalled at the far die while the other data
+       classes run, each keeping at least half its rate. The W case waits for the AXI bridge.
    * - S1
      - Write data accepted by the memory ahead of its address survives a cold link-up that flushes the
        address, so every later write pairs with the previous write's data.
