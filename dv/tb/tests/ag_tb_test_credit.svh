@@ -1,5 +1,5 @@
 // CREDIT REGISTERS AND LIMITS
-localparam int unsigned LongestWire = 40;          // cycles from lane_tx_o to lane_rx_i
+localparam int unsigned LongestWire = 40;          // cycles to the least delayed lane
 localparam int unsigned StoreEntries = 256;
 localparam logic [11:0] AddrHeadCredit0 = 12'h300; // class c at + 16c
 localparam logic [11:0] AddrDataCredit0 = 12'h304;
