@@ -387,9 +387,11 @@ Default configuration and wire delay
 
 The link supports a wire delay of up to 40 cycles in each direction, counted from a lane word leaving one die's
 ``lane_tx_o`` to the arrival of the least delayed lane at the other die's ``lane_rx_i``. The lane skew of up to
-96 UI comes on top of it. This covers the range of the time transfer (8 to 40 cycles). The reset values of the credit registers reserve 4 head credits for every class and 4 data credits
-for each data class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class
-at 128 shared credits of each kind. With both dies at these values and any wire delay up to 40 cycles:
+96 UI comes on top of it. This covers the range of the time transfer (8 to 40 cycles).
+
+The reset values of the credit registers reserve 4 head credits for every class and 4 data credits for each data
+class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class at 140 shared
+head credits and 128 shared data credits. With both dies at these values and any wire delay up to 40 cycles:
 
 * A class alone reaches its full rate at x16, which is one message per cycle for one-slot messages and three
   five-slot messages per flit (0.75 per cycle).
@@ -1308,7 +1310,7 @@ data fields read as zero and ignore writes.
      - 24:16
      - cap
      - RW
-     - 128
+     - 140
      - Most shared head entries class ``c`` may hold, pending.
    * - 0x304 + 16c
      - DATA_CREDITc (c = 0 to 8)
@@ -1329,7 +1331,7 @@ data fields read as zero and ignore writes.
      - 8:0, 24:16
      - reserved, cap
      - RO
-     - 4, 128
+     - 4, 140
      - ``HEAD_CREDITc`` as advertised.
    * - 0x30C + 16c
      - DATA_ACTIVEc (c = 0 to 8)

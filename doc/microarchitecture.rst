@@ -624,24 +624,27 @@ the pop of the ``ag_proto`` queues.
 Sizing
 ~~~~~~
 
-A class runs at full rate only while its credits cover the credit round trip, from the pick to the cycle the
+A class runs at full rate only while its credits cover the credit round trip L, from the pick to the cycle the
 returned credit can be used again. Before the stores were split, a ``rate_x4`` run at a one-way delay of 41
-cycles showed a round trip of 180 cycles at x4 (84 from the pick to the far buffer, under 1 in the buffer, 27
-owed at the far die and 69 on the way back), which three one-slot classes could not cover from 128 five-slot
-entries. At x16 the same path is shorter by the flit time in each serialization and collection, about 115
-cycles at 40-cycle wires.
+cycles showed L = 180 at x4 (84 cycles from the pick to the far buffer, under 1 in the buffer, 27 owed at the
+far die and 69 on the way back), which three one-slot classes could not cover from 128 five-slot entries. With
+the split stores and 132 head credits, a one-slot class alone at the 40-cycle wire plus 96 UI of skew reached
+0.986 messages per cycle at x16, so L is about 134 cycles there. With the wire counted to the most skewed lane
+(3 cycles less each way) it reached 1.000, 0.900 and 0.710 at x16, x8 and x4, which puts L near 147 at x8 and
+186 at x4.
 
-We size the defaults on these figures, with L the round trip:
+We size the defaults on these figures:
 
-* A one-slot class alone at x16 needs about L head credits and a data class alone about 0.75 L of each kind.
-  Reserved 4 plus a cap of 128 gives 132, which covers a round trip up to 132 cycles.
-* The three coherence classes at x4 need about 0.94 x 180, so 170 head credits, out of up to 232 (the head pool
+* A one-slot class alone at x16 needs about L head credits. Reserved 4 plus a head cap of 140 gives 144, which
+  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 132 data
+  credits.
+* The three coherence classes at x4 need about 0.94 x 186, so 175 head credits, out of up to 232 (the head pool
   and their reservations).
-* A stalled class holds at most 132 entries of each store, which leaves 92 head and 104 data entries of the
-  pools. A single running class can then hold 95 head and 107 data entries (one less for a request class,
+* A stalled class holds at most 144 head and 132 data entries, which leaves 80 head and 104 data entries of the
+  pools. A single running class can then hold 83 head and 107 data entries (one less for a request class,
   because of the bubble), and several running classes hold more. A class that ran at rate r before the stall
-  needs r L / 2 entries to keep half of it. That is at most 66 for a class alone, because r L never exceeded
-  its 132 credits, and about 90 for the three coherence classes together at x4.
+  needs r L / 2 entries to keep half of it. That is at most 72 for a class alone, because r L never exceeded its
+  144 credits, and about 87 for the coherence classes together at x4.
 
 Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
 reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after

@@ -508,10 +508,10 @@ module ag_regs
   endfunction
 
   localparam credit_adv_t DefAdv = '{
-      head: '{reserved: '{default: DefReserved}, cap: '{default: DefCap}, pool: DefHeadPool},
+      head: '{reserved: '{default: DefReserved}, cap: '{default: DefHeadCap}, pool: DefHeadPool},
       data: '{
           reserved: data_classes_only(DefReserved),
-          cap: data_classes_only(DefCap),
+          cap: data_classes_only(DefDataCap),
           pool: DefDataPool
       }
   };

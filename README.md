@@ -35,9 +35,10 @@ The C register header is `sw/ag_regs.h`.
   send, control flits with exact launch stamps, idle flits, three receive flit buffers, CRC gate and one
   message per cycle extraction. Payload flits carry sequence numbers. A flit that fails its CRC is counted
   and dropped.
-- Classes and credits: reserved credits per class, the shared pool with caps and the bubble rule, header
-  credit returns and credit link messages, weighted round robin, the 128-entry shared receive buffer with a
-  linked list per class.
+- Classes and credits: head and data credits, each kind with reserved credits per class, a shared pool with
+  caps and the bubble rule, header credit returns and credit link messages, weighted round robin. The receive
+  buffer keeps 256 message heads, with a linked list per class, apart from 256 data entries of 64 bytes, each
+  store in its own register-file RAM with its own free list.
 - AXI4-Stream in and out, and the coherence request, snoop and response ports, with the cold link-up rules
   (cut stream packets are ended with an abort beat and never merged).
 - APB registers for control, status, thresholds, weights, credits (held pending until a cold link-up),
