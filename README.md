@@ -100,6 +100,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
+| Planted fault M05 of `ag_rxbuf` no longer applies (`make mutants-ci` reports it as line-gone) | Its line went with the rewrite of the receive buffer into head and data stores. `ag_rxbuf` has no planted fault in CI until new rows are drawn. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
 | Transfers lost in flight at a die reset are counted by neither die | `CNT_DROPPED` and `CNT_COH_LOST` count only what the sender's queues drop. |
