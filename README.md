@@ -73,10 +73,10 @@ delayed lane, with the other lanes' skew on top.
 | --- | --- | --- | --- |
 | Stream goodput at x16 | 3 beats per flit, 122.88 Gb/s | 0.750 beats per cycle, 122.86 Gb/s | `make test-top` (goodput_x16) |
 | One-slot messages per cycle at x16, x8, x4, the three coherence classes together, 40-cycle wire, default credits | 1.0, 1.0, 0.9375 | 1.000, 1.000, 0.937 | `make test-top` (rate_x16, rate_x8, rate_x4) |
-| One class alone at x16, 40-cycle wire, default credits: one-slot request, five-slot snoop with data, stream | 1.0, 0.75, 0.75 | 0.986, 0.750, 0.750 | `make test-top` (rate_x16) |
-| One-slot request class alone at x8, x4, 40-cycle wire, default credits | none set | 0.861, 0.705 | `make test-top` (rate_x8, rate_x4) |
-| Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.328 to 0.359, snoop 0.329 to 0.361 per cycle; request stalled: snoop 0.330 to 0.332, response 0.341 to 0.393 (lowest window) | `make test-top` (coh_stall) |
-| One-slot coherence classes at x4 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.257; request stalled: snoop 0.312 to 0.245, response 0.312 to 0.275 (lowest window) | `make test-top` (coh_stall_x4) |
+| One class alone at x16, 40-cycle wire, default credits: one-slot request, five-slot snoop with data, stream | 1.0, 0.75, 0.75 | 1.000, 0.750, 0.750 | `make test-top` (rate_x16) |
+| One-slot request class alone at x8, x4, 40-cycle wire, default credits | none set | 0.937, 0.763 | `make test-top` (rate_x8, rate_x4) |
+| Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.328 to 0.318, snoop 0.329 to 0.318 per cycle; request stalled: snoop 0.330 to 0.278, response 0.341 to 0.360 (lowest window) | `make test-top` (coh_stall) |
+| One-slot coherence classes at x4 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.228; request stalled: snoop 0.312 to 0.214, response 0.312 to 0.244 (lowest window) | `make test-top` (coh_stall_x4) |
 | Coherence classes (all with data) beside a stalled stream, 40-cycle wire | at least half the rate before the stall | x16: request 0.187 to 0.237, snoop 0.188 to 0.212, response 0.188 to 0.251 per cycle; x4: each 0.047 to 0.055 (lowest window) | `make test-top` (stream_stall, stream_stall_x4) |
 | Far stores with every coherence port stalled, default credits | three coherence reservations plus the pool | 232 heads and 232 data entries (all with data), 232 and 0 (none with data), on both dies | `make test-top` (coh_data_mix) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,121 in a row), 15 | `make test-top` (msgmax_*) |
