@@ -413,6 +413,8 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_link.svh"
   `include "tests/ag_tb_test_rate.svh"
   `include "tests/ag_tb_test_reset.svh"
+  `include "tests/ag_tb_test_counters.svh"
+  `include "tests/ag_tb_test_training.svh"
 
   // replay
 
@@ -465,6 +467,12 @@ class ag_tb_tests;
       "retrain":         test_retrain();
       "sideband_loss":   test_sideband_loss();
       "linkup_loss":     test_linkup_loss();
+
+      // counters and registers
+      "marker_count":    test_marker_count();
+
+      // training
+      "align_wait":      test_align_wait();
 
       // replay
 
