@@ -4,7 +4,7 @@ BUILD ?= build
 RTL_F := rtl/ag_top.f
 JOBS ?= $(shell nproc)
 
-.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model clean
+.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean
 
 all: lint elab test
 
@@ -40,6 +40,17 @@ mutants-ci:
 
 mutants:
 	BUILD=$(BUILD) bash dv/mutants/run.sh
+
+# SYNTHESIS (outside CI, needs OpenROAD-flow-scripts in FLOW_HOME)
+SYN_CORES ?= 4
+SYN_WORK := $(abspath $(BUILD))/syn
+SYN_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
+	NUM_CORES=$(SYN_CORES)
+
+synth:
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=ag_timing
+	python3 syn/report.py $(SYN_WORK)/reports/asap7/ag_top/base
 
 clean:
 	rm -rf $(BUILD)

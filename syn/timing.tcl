@@ -1,0 +1,86 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report_file $::env(REPORTS_DIR)/ag_timing.rpt
+set path_count 30
+set out [open $report_file w]
+
+proc section { out title } {
+  puts $out "\n=== $title ==="
+}
+
+proc path_line { path } {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set slack [get_property $path slack]
+  # Every point after the launch is one pin, and each cell adds an input and an output pin.
+  set levels [expr {([llength [get_property $path points]] - 2) / 2}]
+  return [format "%10.1f %4d  %s -> %s" $slack $levels $start $end]
+}
+
+# SUMMARY
+section $out "DESIGN"
+set cells [llength [get_cells *]]
+set macros 0
+foreach cell [get_cells *] {
+  if {[string match fake* [get_property [get_lib_cells -of_objects $cell] name]]} {
+    incr macros
+  }
+}
+puts $out "instances $cells"
+puts $out "macros $macros"
+
+section $out "SETUP WC"
+puts $out "worst_slack [format %.1f [sta::worst_slack -max -corner WC]]"
+puts $out "tns [format %.1f [sta::total_negative_slack -max -corner WC]]"
+
+section $out "HOLD BC"
+puts $out "worst_slack [format %.1f [sta::worst_slack -min -corner BC]]"
+
+# WORST PATHS
+# Bits of one bus share a path, so only the worst path of each pair of start and end buses is listed.
+section $out "WORST PATHS WC"
+puts $out [format "%10s %4s  %s" slack lvls "start -> end"]
+set seen [dict create]
+foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 5000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  set key [regsub -all {\[[0-9]+\]|\$_.*$|/[A-Z]+$} \
+             "[get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]" ""]
+  if {![dict exists $seen $key]} {
+    dict set seen $key 1
+    puts $out [path_line $path]
+    if {[dict size $seen] == $path_count} {
+      break
+    }
+  }
+}
+
+# WORST PATH PER UNIT
+# Flattened names keep the instance path, so endpoints are grouped by it to list each unit's worst path.
+section $out "WORST PER UNIT WC"
+set worst [dict create]
+set violations 0
+foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 200000 \
+                -endpoint_path_count 1 -slack_max 0] {
+  incr violations
+  set end [get_full_name [get_property $path endpoint]]
+  set parts [split $end .]
+  set unit [expr {[llength $parts] > 1 ? [join [lrange $parts 0 end-1] .] : "(top)"}]
+  set slack [get_property $path slack]
+  if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+    dict set worst $unit [list $slack [path_line $path]]
+  }
+}
+puts $out "violating_endpoints $violations"
+foreach unit [lsort [dict keys $worst]] {
+  puts $out "$unit [lindex [dict get $worst $unit] 1]"
+}
+
+section $out "CRITICAL PATH WC"
+close $out
+report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1 >> $report_file
+
+set out [open $report_file a]
+section $out "END"
+close $out
+puts "Timing report written to $report_file"
