@@ -3,7 +3,7 @@ import re
 import sys
 from pathlib import Path
 
-SECTIONS = ["DESIGN", "SETUP WC", "HOLD BC", "WORST PATHS WC", "WORST PER UNIT WC",
+SECTIONS = ["DESIGN", "SETUP WC", "HOLD BC", "WORST PATHS WC", "WORST INTERNAL PATHS WC", "WORST PER UNIT WC",
             "CRITICAL PATH WC", "END"]
 
 
@@ -85,6 +85,9 @@ def main():
 
     print("\nWorst paths at WC (slack ps, cell levels, start -> end)")
     for line in sections["WORST PATHS WC"][1:11]:
+        print(line)
+    print("\nWorst paths at WC between registers and macros")
+    for line in sections["WORST INTERNAL PATHS WC"][1:11]:
         print(line)
 
 

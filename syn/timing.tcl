@@ -55,6 +55,30 @@ foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 500
   }
 }
 
+# WORST INTERNAL PATHS
+# Port paths rest on the assumed port delays, so paths that start and end inside the design are listed apart.
+section $out "WORST INTERNAL PATHS WC"
+puts $out [format "%10s %4s  %s" slack lvls "start -> end"]
+set seen [dict create]
+set launch [concat [all_registers -clock_pins] [get_pins -quiet -hierarchical */rclk] \
+              [get_pins -quiet -hierarchical */clk]]
+foreach path [find_timing_paths -path_delay max -corner WC -from $launch -group_path_count 5000 \
+                -endpoint_path_count 1 -unique_paths_to_endpoint] {
+  set end [get_full_name [get_property $path endpoint]]
+  if {[string first / $end] < 0} {
+    continue
+  }
+  set key [regsub -all {\[[0-9]+\]|\$_.*$|/[A-Za-z_]+$} \
+             "[get_full_name [get_property $path startpoint]] $end" ""]
+  if {![dict exists $seen $key]} {
+    dict set seen $key 1
+    puts $out [path_line $path]
+    if {[dict size $seen] == $path_count} {
+      break
+    }
+  }
+}
+
 # WORST PATH PER UNIT
 # Flattened names keep the instance path, so endpoints are grouped by it to list each unit's worst path.
 section $out "WORST PER UNIT WC"
