@@ -1,0 +1,145 @@
+Synthesis and timing
+====================
+
+We synthesize the whole ``ag_top`` with the stock OpenROAD flow scripts on ASAP7 (RVT cells) and time the
+netlist before placement, so that long paths show up while the RTL is still easy to change. The flow reads
+``rtl/ag_top.f`` through the slang front end, flattens the design and maps it with ABC at the 3,125 ps period.
+Setup is timed at the slow corner (WC, SS library at 0.63 V and 100 C) and hold at the fast corner (BC, FF
+library at 0.77 V and 25 C).
+
+Running it
+----------
+
+``make synth`` needs OpenROAD-flow-scripts in ``$FLOW_HOME``. It runs the flow's ``synth`` step with
+``syn/config.mk`` and ``syn/constraint.sdc``, then ``syn/timing.tcl`` in OpenROAD, then ``syn/report.py``,
+which prints the figures below and fails when a report or one of its sections is missing. Everything is
+written under ``build/syn``, and the timing report is ``build/syn/reports/asap7/ag_top/base/ag_timing.rpt``.
+The flow uses ``SYN_CORES`` cores (default 4), although Yosys itself runs on one.
+
+RAM macros
+----------
+
+Arrays over 4,096 bits sit behind ``ag_ram_1p`` and ``ag_ram_1r1w``, which instantiate the platform macros
+and tile them by their ``Depth`` and ``Width`` parameters. The flow config lists the LEF and Liberty views
+of ``fakeram7_128x64`` and ``fakeregfile_128x64`` once, so any number of either macro is accepted without a
+change in ``syn/``. The Liberty views are also added to both corners' library lists. Note that the flow
+black-boxes every cell of these Liberty files, so the simulation models in ``dv/models`` are never read by
+synthesis.
+
+Constraints
+-----------
+
+One clock (``core_clock``, 3,125 ps) is placed on ``clk_i``. Every other port has a minimum and a maximum
+delay, given as a share of the period:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Ports
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+   * - ``lane_rx_i``, ``lane_tx_o``
+     - 20% (625 ps)
+     - 5% (156 ps)
+     - 20% (625 ps)
+     - 0
+   * - all others (APB, sideband, AXI4, AXI4-Stream, coherence, ``time_o``, ``rst_ni``)
+     - 40% (1,250 ps)
+     - 5% (156 ps)
+     - 40% (1,250 ps)
+     - 0
+
+The lane ports face the PHY's own flops next to the adapter, so the PHY needs little of the cycle. The
+protocol ports face logic in the neighbouring block, which is given 40% for its own gates and wiring. The
+minimum input delay stands for a neighbouring flop's clock-to-output with little wire. Inputs are driven by a
+``BUFx4`` and outputs carry 2 fF.
+
+There are two exceptions, both for reset. The reset input is asynchronous and is false-pathed. The
+synchronized reset reaches every flop without a buffer tree before placement, so recovery and removal checks
+(the paths to asynchronous pins) are false-pathed as well, and only data pins are timed. Both must be lifted
+once the reset tree is built in layout.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Value
+     - Make target
+   * - Cells after mapping (macros included)
+     - 350,329
+     - ``make synth``
+   * - RAM macros
+     - 10
+     - ``make synth``
+   * - Cell and macro area
+     - 50,424 um\ :sup:`2`
+     - ``make synth``
+   * - Worst setup slack at WC
+     - +525.5 ps (met, no failing endpoint)
+     - ``make synth``
+   * - Worst hold slack at BC
+     - -1.9 ps
+     - ``make synth``
+   * - Run time (Yosys on one core, machine shared with other builds)
+     - 80 min synthesis, 2.5 min timing
+     - ``make synth``
+
+These figures are from the design before the receive buffer was split into head and data stores, so the
+ten macros are the single 128 x 640 receive RAM. The worst paths at WC were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 12 12
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Levels
+   * - ``coh_req_tx_valid_i`` (port)
+     - ``u_regs.cnt_q`` (event counter)
+     - +525.5
+     - 25
+   * - ``s_axis_tvalid_i`` (port)
+     - ``u_regs.cnt_q``
+     - +559.9
+     - 23
+   * - ``paddr_i`` (port)
+     - ``u_regs.cnt_q``
+     - +604.3
+     - 25
+   * - ``u_arb.u_credit_tx.return_q``
+     - ``u_arb.u_credit_tx.pool_free_q``
+     - +1,644.1
+     - 27
+   * - ``u_proto.u_coh_req.tx_ready_o``
+     - ``u_regs.cnt_q``
+     - +1,675.8
+     - 26
+   * - ``u_flit.u_pack.pack_slots_free_o`` (pick handshake)
+     - ``u_proto.u_coh_rsp.u_tx_fifo.count_o``
+     - +2,008.6
+     - 26
+
+The port paths lead because of the 40% input delay. Each one forms an accept event from an input valid and a
+queue ready and adds it into a 64-bit counter in the same cycle. Between registers the worst path is the
+credit return into the sender's shared pool. The other units have wide margins: ``ag_lane`` +1,916 ps,
+``ag_train`` with its helpers +1,873 ps, ``ag_flit`` with its CRC trees +1,967 ps and the time counter
++2,479 ps. No RTL change was made for timing.
+
+The worst hold slack comes from ``u_flit.u_extract.msg_o`` driving the receive RAM's ``wdata_in`` with no gate
+between. The macro asks for 50 ps of hold, which is more than the flop's clock-to-output at BC. The flow's
+hold repair after the clock tree adds a buffer there.
+
+Limits
+------
+
+These are pre-placement figures with ideal clocks and no wire load, so they are optimistic. Layout has not
+been run, and the reset and clock trees do not exist yet. Hold slack before the clock tree tells little and is
+printed only to show that the minimum delays are read.

@@ -60,6 +60,7 @@ testbench's CRC expectations.
 | `make test-top` | two dies through the PHY model, every top-level test on its fixed seed |
 | `make mutants-ci` | the planted faults of the units whose own tests pass |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
+| `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`), see `doc/synthesis.rst` |
 | `make ci` | the test command: lint, elab, test and mutants-ci |
 
 ## Measured results
@@ -84,9 +85,12 @@ wire delay and lane faults.
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
 | Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint | `make synth` |
+| Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² | `make synth` |
 
 `make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
-pass. Synthesis and timing have not been run yet.
+pass. The synthesis figures are from the design before the receive buffer was split into head and data
+stores (see the known issues).
 
 ## Known issues
 
@@ -98,7 +102,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Replay is not built | A flit that fails its CRC is dropped and its messages and credit return are lost. A warm retrain also loses the flits in flight, which the `retrain` test allows for until replay lands. The Murphi models of the replay protocol and pipeline are done (`make model`). |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
-| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
+| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gives it +2,009 ps of slack at WC before placement. |
+| Timing is known only before placement | `make synth` times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair. The figures were taken before the head and data store merge, and the run on the merged design had not finished. Layout has not been run. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
 | Transfers lost in flight at a die reset are counted by neither die | `CNT_DROPPED` and `CNT_COH_LOST` count only what the sender's queues drop. |
