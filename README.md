@@ -63,6 +63,7 @@ testbench's CRC expectations.
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
+| `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`), see `doc/synthesis.rst` |
 | `make ci` | the test command: lint, elab, test and mutants-ci |
 
 ## Measured results
@@ -93,10 +94,15 @@ delayed lane, with the other lanes' skew on top.
 | Planted faults of ag_flit, ag_arb (ag_wrr, ag_credit), ag_proto and ag_regs | all killed or proved equivalent | 9 killed, 1 waived as equivalent | `make mutants-ci` |
 | Planted faults of ag_train | all killed or proved equivalent | 4 killed, 2 survived (M09, M19, see known issues) | `make mutants` |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint | `make synth` |
+| Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² | `make synth` |
 
 `make test-top` runs 27 tests, which all pass. `make test-unit` runs 21 tests, which all
 `make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
+`make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
+pass. The synthesis figures are from the design before the receive buffer was split into head and data
+stores (see the known issues).
 
 ## Planted faults
 
@@ -145,6 +151,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Planted fault M05 of `ag_rxbuf` no longer applies (`make mutants-ci` reports it as line-gone) | Its line went with the rewrite of the receive buffer into head and data stores. `ag_rxbuf` has no planted fault in CI until new rows are drawn. |
+| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gives it +2,009 ps of slack at WC before placement. |
+| Timing is known only before placement | `make synth` times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair. The figures were taken before the head and data store merge. A run on the merged design was stopped unfinished because Yosys alone takes over an hour on the shared machine. Layout has not been run. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
 | Two planted faults of ag_train survive, so its rows stay out of `make mutants-ci` | M09 lengthens the pattern test window by one cycle. The window opens at a point inside the die that the testbench cannot see, and a wrong word just before it can also fail a lane through its alignment, so no test measures the window length yet. M19 adds an iteration past the last lane to the lane-count loop, which only reads beyond the mask and leaves the counts unchanged in simulation. It is not waived because the two waivers are taken by M17 and M18. |
