@@ -145,6 +145,280 @@ module ag_tb_mon
     endcase
   endfunction
 
+  // REPLAY CHECKS
+  // The sender numbers new payload flits without a gap and keeps up to ReplayWindow of them unacked. A
+  // payload flit behind the next new sequence is a replay and must repeat the original, apart from the ack
+  // fields, the up flag and the CRCs, which are regenerated on every send.
+  localparam int unsigned ReplayWindow = 32;
+  localparam int unsigned SeqSpace = 256;
+
+  typedef struct {
+    longint unsigned at;                       // cycle of the first word on the lanes
+    logic [SeqW-1:0] seq;
+    bit back;                                  // the sequence went backwards
+  } restart_t;
+
+  typedef struct {
+    longint unsigned at;
+    logic [SeqW-1:0] seq;
+  } seq_event_t;
+
+  longint unsigned now;
+  longint unsigned flit_start;
+  int unsigned epoch;                          // value of tb_cold_epoch at the session start
+  bit new_valid;
+  logic [SeqW-1:0] new_seq;                    // sequence of the next new payload flit
+  bit last_valid;
+  logic [SeqW-1:0] last_seq;                   // last payload flit on the wire
+  logic [FlitW-1:0] sent_flit[SeqSpace];
+  bit sent_known[SeqSpace];
+  bit sent_cut[SeqSpace];                      // numbered but cut, counted at its first whole copy
+  longint unsigned sent_at[SeqSpace];          // first word of the latest copy
+  logic [FlitW-1:0] replay_mask;
+  int unsigned new_flits;
+  int unsigned replayed_flits;
+  int unsigned restarts;
+  int unsigned nak_headers;
+  int unsigned credit_returns[16];
+  int unsigned msgs_new[16];
+  restart_t restart_log[$];
+  seq_event_t nak_log[$];                      // nak words on these lanes
+  seq_event_t nak_header_log[$];               // first header of each nak run
+  bit prev_nak;
+  bit pace_valid;
+  longint unsigned pace_start;
+  int unsigned pace_msgs;
+  int unsigned max_replay_msgs;
+  int unsigned wide_replays;                   // replayed flits holding more messages than the width allows
+  int unsigned replay_wraps;                   // replays that ran from sequence 255 to 0
+  logic [SeqW-1:0] last_wrap_seq;
+  bit last_new;                                // the last payload flit was new, not a replay
+  bit unseen_ok;                               // a flit numbered before the last exit may not have been seen
+  seq_event_t start_log[$];                    // first words of the last good flits
+  int unsigned start_kind[$];
+  logic [SeqW-1:0] prev_nak_seq;
+  logic [SeqW-1:0] ack_seq_last;
+  bit ack_seen;
+
+  initial begin
+    now = 0;
+    flit_start = 0;
+    epoch = 0;
+    new_valid = 0;
+    new_seq = '0;
+    last_valid = 0;
+    last_seq = '0;
+    new_flits = 0;
+    replayed_flits = 0;
+    restarts = 0;
+    nak_headers = 0;
+    prev_nak = 0;
+    prev_nak_seq = '0;
+    pace_valid = 0;
+    pace_start = 0;
+    pace_msgs = 0;
+    max_replay_msgs = 0;
+    wide_replays = 0;
+    replay_wraps = 0;
+    last_wrap_seq = '0;
+    last_new = 1;
+    unseen_ok = 0;
+    ack_seq_last = '0;
+    ack_seen = 0;
+    for (int i = 0; i < 16; i++) begin
+      credit_returns[i] = 0;
+      msgs_new[i] = 0;
+      tb_msgs_new[Dir][i] = 0;
+      tb_credits_back[Dir][i] = 0;
+    end
+    for (int i = 0; i < SeqSpace; i++) begin
+      sent_known[i] = 0;
+      sent_cut[i] = 0;
+      sent_at[i] = 0;
+    end
+    replay_mask = '1;
+    replay_mask[8*1+:8] = '0;
+    replay_mask[8*2+:4] = '0;
+    replay_mask[8*SlotMapByte+30] = 1'b0;
+    replay_mask[8*Crc0Byte+:32] = '0;
+    replay_mask[8*Crc1Byte+:32] = '0;
+  end
+
+  // a cold link-up restarts the numbering and the credit counts of this direction
+  function automatic void replay_session();
+    pace_valid = 0;
+    unseen_ok = 1;
+    if (epoch == tb_cold_epoch) return;
+    epoch = tb_cold_epoch;
+    new_valid = 0;
+    last_valid = 0;
+    prev_nak = 0;
+    ack_seen = 0;
+    for (int i = 0; i < SeqSpace; i++) begin
+      sent_known[i] = 0;
+      sent_cut[i] = 0;
+    end
+    for (int c = 0; c < 16; c++) begin
+      tb_msgs_new[Dir][c] = 0;
+      tb_credits_back[Dir][c] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned seq_behind(input logic [SeqW-1:0] seq);
+    return int'(SeqW'(new_seq - seq));
+  endfunction
+
+  // messages and credit returns of a payload flit, counted at its first whole copy
+  function automatic void count_flit(input flit_hdr_t hdr, input int unsigned head_slot[$]);
+    logic [7:0] head;
+    logic [7:0] count;
+    for (int i = 0; i < head_slot.size(); i++) begin
+      head = flit_byte(slot_byte(head_slot[i], 0));
+      if (head[3:0] == CLS_LINK) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          count = flit_byte(slot_byte(head_slot[i], 2 + c));
+          add_credit(c, int'(count));
+        end
+      end else begin
+        msgs_new[head[3:0]]++;
+        tb_msgs_new[Dir][head[3:0]]++;
+      end
+    end
+    if (hdr.credit_count != 0) add_credit(int'(hdr.credit_class), int'(hdr.credit_count));
+  endfunction
+
+  // credits returned for a class never exceed the messages of that class sent the other way
+  function automatic void add_credit(input int unsigned cls, input int unsigned count);
+    if (count == 0) return;
+    credit_returns[cls] += count;
+    tb_credits_back[Dir][cls] += count;
+    if (tb_credits_back[Dir][cls] > tb_msgs_new[1-Dir][cls])
+      mon_error($sformatf("flit %0d: %0d credits of class %0d returned in all, only %0d messages of it were sent",
+                          flits, tb_credits_back[Dir][cls], cls, tb_msgs_new[1-Dir][cls]));
+  endfunction
+
+  function automatic void replay_payload(input flit_hdr_t hdr, input int unsigned msgs,
+                                         input int unsigned head_slot[$]);
+    int unsigned behind;
+    if (!new_valid) begin
+      new_valid = 1;
+      new_seq = hdr.seq;
+    end
+    behind = seq_behind(hdr.seq);
+    if (last_valid && hdr.seq != last_seq + 1'b1) begin
+      restarts++;
+      restart_log.push_back('{at: flit_start, seq: hdr.seq, back: behind != 0});
+    end
+    last_valid = 1;
+    last_seq = hdr.seq;
+    sent_at[hdr.seq] = flit_start;
+
+    // pacing, so that the receiver extracts one message per cycle after a width increase
+    if (pace_valid && flit_start - pace_start < longint'(pace_msgs))
+      mon_error($sformatf("flit %0d: payload flit %0d cycles after one with %0d messages", flits,
+                          flit_start - pace_start, pace_msgs));
+    pace_valid = 1;
+    pace_start = flit_start;
+    pace_msgs = msgs;
+    if (msgs > max_replay_msgs && behind != 0) max_replay_msgs = msgs;
+    if (behind != 0 && msgs > msg_cap()) wide_replays++;
+    if (behind != 0 && hdr.seq == '0 && last_wrap_seq == '1) replay_wraps++;
+    last_wrap_seq = hdr.seq;
+
+    last_new = behind == 0;
+    unseen_ok = 0;
+    if (behind == 0) begin
+      new_flits++;
+      new_seq = new_seq + 1'b1;
+      sent_flit[hdr.seq] = flit;
+      sent_known[hdr.seq] = 1;
+      sent_cut[hdr.seq] = 0;
+      count_flit(hdr, head_slot);
+    end else if (behind <= ReplayWindow) begin
+      replayed_flits++;
+      if (sent_known[hdr.seq] && ((sent_flit[hdr.seq] ^ flit) & replay_mask) != '0)
+        mon_error($sformatf("flit %0d: replay of payload sequence %0d differs from the original", flits, hdr.seq));
+      if (sent_cut[hdr.seq]) begin
+        sent_flit[hdr.seq] = flit;
+        sent_known[hdr.seq] = 1;
+        sent_cut[hdr.seq] = 0;
+        count_flit(hdr, head_slot);
+      end
+    end else begin
+      mon_error($sformatf("flit %0d: payload sequence %0d, next new sequence %0d, replay window %0d", flits,
+                          hdr.seq, new_seq, ReplayWindow));
+    end
+  endfunction
+
+  // messages of one class in the whole new flits from first up to the next new sequence
+  function automatic int unsigned unacked_msgs(input logic [SeqW-1:0] first, input int unsigned cls);
+    logic [SeqW-1:0] seq;
+    slot_map_t map;
+    logic [7:0] head;
+    int unsigned count;
+    count = 0;
+    if (seq_behind(first) > ReplayWindow) return 0;
+    for (int i = 0; i < int'(seq_behind(first)); i++) begin
+      seq = first + SeqW'(i);
+      if (!sent_known[seq]) continue;
+      map = slot_map_t'(sent_flit[seq][63:32]);
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        head = sent_flit[seq][8*slot_byte(slot, 0)+:8];
+        if (map.slot[slot] == SLOT_HEAD && int'(head[3:0]) == cls) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // idle and control flits carry the next sequence to be sent, new or replayed
+  function automatic void replay_pointer(input flit_hdr_t hdr);
+    // The send path numbers a flit a few cycles before its first word, so a flit numbered just before a
+    // link exit may never have reached the lanes.
+    if (new_valid && unseen_ok && hdr.seq == new_seq + 1'b1) replay_cut(new_seq);
+    if (new_valid && seq_behind(hdr.seq) > ReplayWindow)
+      mon_error($sformatf("flit %0d: %s flit sequence %0d outside the replay window below %0d", flits,
+                          hdr.kind == FLIT_IDLE ? "idle" : "control", hdr.seq, new_seq));
+  endfunction
+
+  // a flit numbered and then cut at a link exit is replayed later
+  function automatic void replay_cut(input logic [SeqW-1:0] seq);
+    if (!new_valid) begin
+      new_valid = 1;
+      new_seq = seq;
+    end
+    if (seq_behind(seq) != 0) return;
+    new_seq = new_seq + 1'b1;
+    sent_known[seq] = 0;
+    sent_cut[seq] = 1;
+    last_valid = 1;
+    last_seq = seq;
+  endfunction
+
+  function automatic void nak_word(input logic [NumLanes-1:0][LaneW-1:0] word);
+    ctrl_word_t cw;
+    cw = ctrl_word_t'(word[phys[0]]);
+    nak_log.push_back('{at: now, seq: cw.field});
+  endfunction
+
+  // acks and naks in the headers of good flits
+  function automatic void replay_ack(input flit_hdr_t hdr);
+    if (hdr.ack_kind == ACK_NAK) begin
+      if (!prev_nak || hdr.ack_seq != prev_nak_seq) begin
+        nak_headers++;
+        nak_header_log.push_back('{at: flit_start, seq: hdr.ack_seq});
+      end
+      prev_nak = 1;
+      prev_nak_seq = hdr.ack_seq;
+    end else begin
+      prev_nak = 0;
+    end
+    if (hdr.ack_kind != ACK_NONE) begin
+      ack_seen = 1;
+      ack_seq_last = hdr.ack_seq;
+    end
+  endfunction
+
+
   // FLIT CHECKS
   function automatic void check_flit();
     logic [31:0] crc0;
@@ -177,6 +451,13 @@ module ag_tb_mon
     crc_good++;
 
     hdr = flit_hdr_t'(flit[31:0]);
+    replay_ack(hdr);
+    start_log.push_back('{at: flit_start, seq: hdr.seq});
+    start_kind.push_back(int'(hdr.kind));
+    if (start_log.size() > 256) begin
+      void'(start_log.pop_front());
+      void'(start_kind.pop_front());
+    end
     map = slot_map_t'(flit[63:32]);
     kinds[hdr.kind]++;
     if (hdr.kind == 2'd3) mon_error($sformatf("flit %0d has kind 3", flits));
@@ -236,14 +517,13 @@ module ag_tb_mon
           if (head[3:0] == CLS_LINK && op != LINK_CREDIT)
             mon_error($sformatf("flit %0d: link operation %0d in a payload flit", flits, op));
         end
-        if (seq_valid && hdr.seq != next_seq && !session_nak)
-          mon_error($sformatf("flit %0d: payload sequence %0d, expected %0d", flits, hdr.seq, next_seq));
+        replay_payload(hdr, msgs, head_slot);
         if (first_seq < 0) first_seq = int'(hdr.seq);
         seq_valid = 1;
         next_seq = hdr.seq + 1'b1;
         msgs_per_flit[msgs]++;
         if (msgs > max_msgs) max_msgs = msgs;
-        if (msgs > msg_cap())
+        if (msgs > msg_cap() && last_new)
           mon_error($sformatf("flit %0d: %0d messages at x%0d, cap %0d", flits, msgs, width, msg_cap()));
         if (msgs == msg_cap()) begin
           full_flits++;
@@ -256,8 +536,7 @@ module ag_tb_mon
       FLIT_IDLE: begin
         full_run = 0;
         if (msgs != 0) mon_error($sformatf("flit %0d: idle flit with %0d messages", flits, msgs));
-        if (seq_valid && hdr.seq != next_seq && !session_nak)
-          mon_error($sformatf("flit %0d: idle flit sequence %0d, next payload %0d", flits, hdr.seq, next_seq));
+        replay_pointer(hdr);
       end
       FLIT_CONTROL: begin
         full_run = 0;
@@ -266,9 +545,7 @@ module ag_tb_mon
         if (msgs != 1 || map.slot[0] != SLOT_HEAD || head[3:0] != CLS_LINK || op == LINK_CREDIT || op > 8'd4)
           mon_error($sformatf("flit %0d: control flit with %0d messages, head %02h, operation %0d", flits,
                               msgs, head, op));
-        if (seq_valid && hdr.seq != next_seq && !session_nak)
-          mon_error($sformatf("flit %0d: control flit sequence %0d, next payload %0d", flits, hdr.seq,
-                              next_seq));
+        replay_pointer(hdr);
       end
       default: ;
     endcase
@@ -287,10 +564,13 @@ module ag_tb_mon
     if (bad_pending) begin
       cut_flits++;
       if (bad_seq_valid) begin
+        replay_cut(bad_seq);
         seq_valid = 1;
         next_seq = bad_seq + 1'b1;
       end
     end
+    // the header of a flit cut after its first word is known, and a numbered flit is resent later
+    if (mode == MON_FLIT && flit_words != 0 && flit[19:18] == FLIT_PAYLOAD) replay_cut(flit[7:0]);
     bad_pending = 0;
     flit_words = 0;
     full_run = 0;
@@ -344,6 +624,7 @@ module ag_tb_mon
     if (mode == MON_FLIT && flit_mode) more_flits();
     else if (mode == MON_FLIT) leave_flit_mode();
     if (flit_mode && mode != MON_FLIT) begin
+      replay_session();
       sessions++;
       session_width = rank;
       session_lanes = has_marker;
@@ -380,6 +661,7 @@ module ag_tb_mon
     ctrl_word_t cw;
 
     word = lane_i;
+    now++;
     since_marker++;
     off_flit = (mode == MON_FLIT) ? 0 : off_flit + 1;
 
@@ -412,6 +694,7 @@ module ag_tb_mon
       end else if (mode == MON_FLIT && 2 * nak_lanes > width) begin
         more_flits();
         naks++;
+        nak_word(word);
         session_nak = 1;
         for (int p = 0; p < NumLanes; p++) begin
           cw = ctrl_word_t'(word[p]);
@@ -461,6 +744,7 @@ module ag_tb_mon
           align_words++;
         end else begin
           more_flits();
+          if (flit_words == 0) flit_start = now;
           flit_words++;
           if (flit_words == 4 * cycles_per_beat) begin
             check_flit();

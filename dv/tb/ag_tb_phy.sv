@@ -94,6 +94,7 @@ module ag_tb_phy
     now++;
     for (int d = 0; d < NumDirs; d++) begin
       tx_word = (d == 0) ? a_lane_tx_i : b_lane_tx_i;
+      tx_word = inject_flit_error(d, tx_word);
       delay = (wire_delay[d] < 1) ? 1 : ((wire_delay[d] > MaxDelay - 1) ? MaxDelay - 1 : wire_delay[d]);
       for (int p = 0; p < NumLanes; p++) begin
         history[d][p][3] = history[d][p][2];
@@ -193,5 +194,198 @@ module ag_tb_phy
     a_sb_rx_data_o = '0;
     b_sb_rx_data_o = '0;
   end
+
+  // FLIT ERROR INJECTION
+  // Flits are found on the sending side from the marker, nak and header words, and one bit of a chosen
+  // flit is flipped before the skew stage, so acks, naks and credit returns in its header are lost with it.
+  int unsigned flit_error_every[NumDirs];  // one flit in N at random among flit_error_kinds, 0 for none
+  bit flit_error_kinds[NumDirs][3];        // flit kinds the random draw may hit
+  int target_kind[NumDirs];                // next flits of this kind, -1 for none
+  int target_seq[NumDirs];                 // payload flits only: this sequence, -1 for any
+  bit target_credit[NumDirs];              // payload flits only: with a credit return in the header
+  int target_credit_class[NumDirs];        // that credit class, -1 for any
+  int unsigned target_left[NumDirs];       // targeted flits still to corrupt
+  int unsigned target_skip[NumDirs];       // matching flits to let through first
+
+  typedef struct {
+    longint unsigned at;                   // PHY cycle of the flit's first word
+    int unsigned kind;
+    int unsigned seq;
+    int unsigned credit_class;
+    int unsigned credit_count;
+    bit targeted;
+  } flit_error_t;
+
+  flit_error_t flit_errors[NumDirs][$];
+  int unsigned flits_seen[NumDirs][3];
+  int unsigned flits_hit[NumDirs][3];
+
+  // sending-side flit tracker
+  bit trk_flit[NumDirs];
+  logic [NumLanes-1:0] trk_lanes[NumDirs];
+  int unsigned trk_lane0[NumDirs];
+  int unsigned trk_width[NumDirs];
+  logic [ScrW-1:0] trk_scr0[NumDirs];
+  int unsigned trk_words[NumDirs];
+  bit trk_hit[NumDirs];
+  int unsigned trk_hit_word[NumDirs];
+  int unsigned trk_hit_lane[NumDirs];
+  int unsigned trk_hit_bit[NumDirs];
+
+  initial begin
+    for (int d = 0; d < NumDirs; d++) begin
+      flit_error_every[d] = 0;
+      for (int k = 0; k < 3; k++) begin
+        flit_error_kinds[d][k] = (k == int'(FLIT_PAYLOAD));
+        flits_seen[d][k] = 0;
+        flits_hit[d][k] = 0;
+      end
+      target_kind[d] = -1;
+      target_seq[d] = -1;
+      target_credit[d] = 0;
+      target_credit_class[d] = -1;
+      target_left[d] = 0;
+      target_skip[d] = 0;
+      trk_flit[d] = 0;
+      trk_lanes[d] = '0;
+      trk_lane0[d] = 0;
+      trk_width[d] = 16;
+      trk_scr0[d] = '0;
+      trk_words[d] = 0;
+      trk_hit[d] = 0;
+      trk_hit_word[d] = 0;
+      trk_hit_lane[d] = 0;
+      trk_hit_bit[d] = 0;
+    end
+  end
+
+  // corrupt the next count flits of one kind, optionally one payload sequence or credit class
+  function automatic void corrupt_next(input int unsigned dir, input int kind, input int seq, input int unsigned count,
+                                       input int unsigned skip = 0);
+    target_kind[dir] = kind;
+    target_seq[dir] = seq;
+    target_credit[dir] = 0;
+    target_credit_class[dir] = -1;
+    target_skip[dir] = skip;
+    target_left[dir] = count;
+  endfunction
+
+  function automatic void corrupt_next_credit(input int unsigned dir, input int credit_class,
+                                              input int unsigned count);
+    corrupt_next(dir, int'(FLIT_PAYLOAD), -1, count);
+    target_credit[dir] = 1;
+    target_credit_class[dir] = credit_class;
+  endfunction
+
+  function automatic bit target_match(input int unsigned dir, input flit_hdr_t hdr);
+    if (target_left[dir] == 0 || target_kind[dir] < 0 || int'(hdr.kind) != target_kind[dir]) return 0;
+    if (hdr.kind != FLIT_PAYLOAD) return 1;
+    if (target_seq[dir] >= 0 && int'(hdr.seq) != target_seq[dir]) return 0;
+    if (target_credit[dir] && hdr.credit_count == 0) return 0;
+    if (target_credit[dir] && target_credit_class[dir] >= 0 && int'(hdr.credit_class) != target_credit_class[dir])
+      return 0;
+    return 1;
+  endfunction
+
+  function automatic int unsigned flit_error_count(input int unsigned dir, input int kind);
+    int unsigned count;
+    count = 0;
+    foreach (flit_errors[dir][i]) if (kind < 0 || int'(flit_errors[dir][i].kind) == kind) count++;
+    return count;
+  endfunction
+
+  function automatic logic [NumLanes-1:0][LaneW-1:0] inject_flit_error(
+      input int unsigned dir, input logic [NumLanes-1:0][LaneW-1:0] word);
+    ctrl_word_t cw;
+    logic [NumLanes-1:0] markers;
+    int unsigned nak_lanes;
+    int unsigned lane0;
+    int pick;
+    logic [LaneW-1:0] key;
+    flit_hdr_t hdr;
+    flit_error_t entry;
+    bit hit;
+    bit targeted;
+
+    markers = '0;
+    nak_lanes = 0;
+    lane0 = NumLanes;
+    for (int p = 0; p < NumLanes; p++) begin
+      cw = ctrl_word_t'(word[p]);
+      if (cw.code == CodeMarker) begin
+        markers[p] = 1'b1;
+        if (cw.field == 8'd0 && lane0 == NumLanes) lane0 = p;
+      end
+      if (cw.code == CodeNak && trk_lanes[dir][p]) nak_lanes++;
+    end
+
+    // marker cycle
+    if ($countones(markers) >= 4) begin
+      cw = ctrl_word_t'(word[lane0 == NumLanes ? 0 : lane0]);
+      trk_flit[dir] = cw.check[7];
+      trk_lanes[dir] = markers;
+      trk_width[dir] = $countones(markers);
+      trk_lane0[dir] = (lane0 == NumLanes) ? 0 : lane0;
+      trk_scr0[dir] = scr_seed(0);
+      trk_words[dir] = 0;
+      trk_hit[dir] = 0;
+      return word;
+    end
+    if (word == '0) begin
+      trk_flit[dir] = 0;
+      return word;
+    end
+    if (!trk_flit[dir] || 2 * nak_lanes > trk_width[dir]) return word;
+
+    // data word of a flit
+    key = scr_key(trk_scr0[dir]);
+    if (trk_words[dir] == 0) begin
+      hdr = flit_hdr_t'(word[trk_lane0[dir]] ^ key);
+      hit = 0;
+      targeted = 0;
+      if (hdr.kind <= FLIT_CONTROL) begin
+        flits_seen[dir][hdr.kind]++;
+        if (target_match(dir, hdr)) begin
+          if (target_skip[dir] != 0) begin
+            target_skip[dir]--;
+          end else begin
+            hit = 1;
+            targeted = 1;
+            target_left[dir]--;
+          end
+        end
+        if (!hit && flit_error_every[dir] != 0 && flit_error_kinds[dir][hdr.kind] &&
+            $urandom % flit_error_every[dir] == 0)
+          hit = 1;
+      end
+      if (hit) begin
+        entry.at = now;
+        entry.kind = int'(hdr.kind);
+        entry.seq = int'(hdr.seq);
+        entry.credit_class = int'(hdr.credit_class);
+        entry.credit_count = int'(hdr.credit_count);
+        entry.targeted = targeted;
+        flit_errors[dir].push_back(entry);
+        flits_hit[dir][hdr.kind]++;
+        trk_hit[dir] = 1;
+        trk_hit_word[dir] = $urandom % (64 / trk_width[dir]);
+        pick = int'($urandom % trk_width[dir]);
+        trk_hit_lane[dir] = 0;
+        for (int p = 0; p < NumLanes; p++)
+          if (trk_lanes[dir][p]) begin
+            if (pick == 0) trk_hit_lane[dir] = p;
+            pick--;
+          end
+        trk_hit_bit[dir] = $urandom % LaneW;
+      end
+    end
+    if (trk_hit[dir] && trk_words[dir] == trk_hit_word[dir]) begin
+      word[trk_hit_lane[dir]][trk_hit_bit[dir]] = !word[trk_hit_lane[dir]][trk_hit_bit[dir]];
+      trk_hit[dir] = 0;
+    end
+    trk_words[dir] = (trk_words[dir] + 1) % (64 / trk_width[dir]);
+    return word;
+  endfunction
+
 
 endmodule

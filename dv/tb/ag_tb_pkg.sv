@@ -108,6 +108,13 @@ package ag_tb_pkg;
     return 1;
   endfunction
 
+  // RELIABLE TRANSPORT
+  // Cold link-ups seen by the testbench, and per direction the messages sent in new payload flits and the
+  // credits returned, by class. The wire monitors keep them and restart them at a cold link-up.
+  int unsigned tb_cold_epoch = 0;
+  int unsigned tb_msgs_new[NumDirs][16];
+  int unsigned tb_credits_back[NumDirs][16];
+
   // REFERENCE MODEL
   class tb_model;
     tb_item queue[NumDirs*NumChans][$];
@@ -115,6 +122,7 @@ package ag_tb_pkg;
     int unsigned accepted[NumDirs*NumChans];
     int unsigned delivered[NumDirs*NumChans];
     int unsigned lost[NumDirs*NumChans];
+    int unsigned accepted_droppable[NumDirs*NumChans];  // accepted while a cold link-up was pending
     int unsigned aborted[NumDirs];
     int unsigned next_id;
     int unsigned next_pkt[NumDirs];
@@ -143,6 +151,7 @@ package ag_tb_pkg;
         accepted[q] = 0;
         delivered[q] = 0;
         lost[q] = 0;
+        accepted_droppable[q] = 0;
       end
       for (int d = 0; d < NumDirs; d++) begin
         aborted[d] = 0;
@@ -186,6 +195,7 @@ package ag_tb_pkg;
       end
       queue[qi(dir, chan)].push_back(item);
       accepted[qi(dir, chan)]++;
+      if (item.droppable) accepted_droppable[qi(dir, chan)]++;
     endfunction
 
     // delivered on the receiving die of dir
@@ -306,6 +316,7 @@ package ag_tb_pkg;
     // a die reset opens a cold link-up in both directions
     function void die_reset(input int unsigned die, input longint unsigned now);
       last_reset_at = now;
+      tb_cold_epoch++;
       foreach (queue[q]) foreach (queue[q][k]) queue[q][k].droppable = 1;
       for (int d = 0; d < NumDirs; d++) begin
         drop_accepts[d] = 1;

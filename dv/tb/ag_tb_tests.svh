@@ -388,6 +388,8 @@ string figures;
 bit test_done;
 longint unsigned linkup_cycles;
 
+`include "tests/ag_tb_test_replay.svh"
+
 task automatic bring_up(input bit allow_reverse, input int unsigned dead_lanes, input bit random_dead,
                         input width_e max_width);
   draw_phy(allow_reverse, dead_lanes, random_dead);
@@ -522,6 +524,9 @@ task automatic test_die_reset(input int unsigned die);
   bring_up(1'b1, 2, 1'b1, WIDTH_X16);
   traffic(1, 1, 80, 70, 50, 0);
   repeat (3000 + $urandom % 500) @(posedge clk);
+  fork
+    reset_snapshot(die);
+  join_none
   reset_die(die, 20 + $urandom % 20);
   wait_link_down(peer, 20000);
   wait_link_up(200000, relink);
@@ -542,13 +547,15 @@ task automatic test_die_reset(input int unsigned die);
       tb_error($sformatf("die %s: aborted counter %0d, %0d abort beats seen on its m_axis", die_name(d),
                          aborted[d], model.aborted[1-d]));
   end
+  check_reset_drops(die, dropped, coh_lost);
   health_check(0);
-  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d %s %s", die_name(die), relink,
-                      dropped[0], dropped[1], coh_lost[0], coh_lost[1], traffic_figures(), phy_figures());
+  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d expected on %s %0d and %0d %s %s",
+                      die_name(die), relink, dropped[0], dropped[1], coh_lost[0], coh_lost[1], die_name(peer),
+                      reset_expect_stream, reset_expect_coh, traffic_figures(), phy_figures());
 endtask
 
-// Warm retrain on register request. Payload flits in flight when the link drops are lost until replay
-// exists; everything else is delivered once and in order, and sequence numbers run on.
+// Warm retrain on register request. The flits in flight when the link drops are replayed after the warm
+// link-up, so every transfer is delivered once and in order.
 task automatic test_retrain();
   int unsigned sessions;
   logic [31:0] value;
@@ -557,7 +564,6 @@ task automatic test_retrain();
   traffic(1, 1, 80, 70, 50, 0);
   repeat (3000) @(posedge clk);
   sessions = u_mon_ab.sessions;
-  model.warm_retrain(cycle);
   reg_write(DieA, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b1));
   wait_link_down(DieA, 20000);
   wait_link_up(200000, relink);
@@ -566,12 +572,10 @@ task automatic test_retrain();
   reg_read(DieA, RegCntRetrain, value);
   if (value == 0) tb_error("retrain counter of die A is zero");
   if (u_mon_ab.sessions == sessions) tb_error("wire A>B: no new flit-mode start after the retrain");
-  // a flit cut at the exit may have taken the next sequence number with it
-  if (u_mon_ab.prev_next_seq >= 0 && u_mon_ab.first_seq != u_mon_ab.prev_next_seq &&
-      !(u_mon_ab.prev_exit_cut && u_mon_ab.first_seq == (u_mon_ab.prev_next_seq + 1) % 256))
-    tb_error($sformatf("wire A>B: first payload sequence %0d after a warm retrain, %0d was next before it%s",
-                       u_mon_ab.first_seq, u_mon_ab.prev_next_seq,
-                       u_mon_ab.prev_exit_cut ? " and one flit was cut" : ""));
+  for (int d = 0; d < NumDirs; d++)
+    for (int c = 0; c < NumChans; c++)
+      if (model.total(d, c, 2) != 0)
+        tb_error($sformatf("%s %s: %0d transfers lost at the retrain", dir_name(d), chan_name(c), model.total(d, c, 2)));
   health_check(0);
   figures = $sformatf("relink=%0d retrains=%0d first_seq_after=%0d next_before=%0d cut_at_exit=%0b %s %s", relink,
                       value, u_mon_ab.first_seq, u_mon_ab.prev_next_seq, u_mon_ab.prev_exit_cut, traffic_figures(),
@@ -698,6 +702,20 @@ task automatic run_test(input string name);
     "sideband_loss":   test_sideband_loss();
     "linkup_loss":     test_linkup_loss();
     "coh_stall":       test_coh_stall();
+    "replay_goodput":  test_replay_goodput();
+    "replay_start_x16_short": test_replay_start(WIDTH_X16, 2);
+    "replay_start_x16_long":  test_replay_start(WIDTH_X16, 40);
+    "replay_start_x8_short":  test_replay_start(WIDTH_X8, 2);
+    "replay_start_x8_long":   test_replay_start(WIDTH_X8, 40);
+    "replay_start_x4_short":  test_replay_start(WIDTH_X4, 2);
+    "replay_start_x4_long":   test_replay_start(WIDTH_X4, 40);
+    "replay_wrap":     test_replay_wrap();
+    "replay_lane_kill": test_replay_lane_kill();
+    "replay_credit":   test_replay_credit();
+    "replay_retrain":  test_replay_retrain();
+    "replay_widen":    test_replay_widen();
+    "replay_idle":     test_replay_idle();
+    "replay_window":   test_replay_window();
     default:           tb_error($sformatf("no test named %s", name));
   endcase
   test_done = 1;

@@ -11,7 +11,7 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_coh_src.sv \
            $(TB_DIR)/ag_tb_coh_sink.sv \
            $(TB_DIR)/ag_tb_top.sv
-TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
+TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
 
 # test name and fixed seed
@@ -25,7 +25,12 @@ TB_TESTS := link_x16:1 link_x8:2 link_x4:3 \
             retrain:71 \
             sideband_loss:81 \
             linkup_loss:91 \
-            coh_stall:101
+            coh_stall:101 \
+            replay_goodput:111 \
+            replay_start_x16_short:121 replay_start_x16_long:122 replay_start_x8_short:123 \
+            replay_start_x8_long:124 replay_start_x4_short:125 replay_start_x4_long:126 \
+            replay_wrap:131 replay_lane_kill:132 replay_credit:133 replay_retrain:134 replay_widen:135 \
+            replay_idle:136 replay_window:137
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
