@@ -177,9 +177,11 @@ Flit kinds:
   map marks slot 0 as the head of a one-slot message. They are not sequenced.
 
 In idle and control flits the sequence field holds the sequence of the next payload flit the sender will
-send. The ack sequence is the sequence of the last payload flit accepted (ack kind 1), or ack kind 0 before
-any has been accepted. Sequence numbers are 8 bits and start from 0 after reset and after every cold link-up.
-The credit fields of idle and control flits are zero.
+send, which during a replay is the next replayed one. The ack fields give the receiving side of the sending
+die: ack kind 0 while its up flag is clear, otherwise ack kind 1 (ack) or 2 (nak) with the ack sequence set to
+its expected sequence, the sequence of the next payload flit it will accept. Sequence numbers are 8 bits and
+start from 0 after reset and after every cold link-up. The credit fields of idle and control flits are
+zero. The rules for sequences, acks and naks are given under Replay.
 
 Messages
 --------
@@ -506,7 +508,7 @@ payload bits are sent as zero and ignored on receipt.
    * -
      -
      - 34:27
-     - expected sequence, the next payload sequence the sender expects to receive (for replay, later work)
+     - expected sequence, the next payload sequence the sender expects to receive (see Replay)
    * -
      -
      - 26:19
@@ -696,7 +698,8 @@ all ten of the peer's messages:
 4. The die commits when a good flit with the up flag arrives while its own up flag is set. It enters up,
    clears its cold flag and its count of failed trainings, and only now sends payload flits.
 
-A warm link-up keeps queues, buffer contents, sequence numbers and credits. The cold flag is set by reset, by
+A warm link-up keeps queues, buffer contents, sequence numbers, the replay buffer and credits. The cold flag
+is set by reset, by
 ``CTRL.link_en`` at 0, after ``COLD_AFTER`` failed trainings in a row, and on leaving request when the peer's
 train request carried the cold flag. Only a commit clears it. Because a die keeps its cold flag until it
 commits, a training that breaks after one die has cold-started and before the other has committed is cold
@@ -723,6 +726,9 @@ From up a die retrains on any of these:
      - yes
    * - register
      - ``CTRL.retrain`` is written with 1
+     - yes
+   * - replay limit
+     - more than ``REPLAY_TIMEOUT.limit`` replays start while the oldest unacked payload flit stays the same
      - yes
    * - peer
      - a retrain message, or a new train request
@@ -801,9 +807,142 @@ Up to three CRC errors can arise in one cycle. They are queued and counted one p
 When a die leaves flit mode (a retrain, link enable cleared, or a reset), the flit on its lanes may be cut
 short in any beat. The peer drops it as a CRC failure. Every flit that is sent whole carries good CRCs.
 
-Until replay is built, a payload flit lost to a CRC failure is not resent, and its messages and credit return
-are lost. This includes the payload flits in flight in either direction when the link drops for a warm
-retrain.
+A payload flit lost to a CRC failure is resent by replay, so its messages and its credit return arrive once
+and in order. The same holds for the payload flits in flight in either direction when the link drops for a
+warm retrain.
+
+Replay
+------
+
+Replay is go-back-N over payload flits with 8-bit sequence numbers. Sequence arithmetic is modulo 256. For
+two sequences ``a`` and ``b``, ``b - a`` below means ``(b - a) mod 256``.
+
+Sender
+~~~~~~
+
+The sender numbers each new payload flit with its next sequence ``N`` and keeps it in its replay buffer until
+it is acknowledged. The oldest unacked sequence is ``O``, and at most 32 payload flits are unacked
+(``N - O <= 32``). With 32 unacked, no new payload flit is sent, and idle and control flits keep flowing. A
+resent flit is the original byte for byte except the ack kind, the ack sequence, the up flag and both CRCs,
+which are regenerated on every send. Its sequence, flit kind, credit class and count, slot map and slots are
+those of the first send, so a credit return in it still counts once.
+
+Each ack or nak sequence ``x`` that reaches the sender (a header of a good flit that carries the up flag, a nak
+word, or the peer's expected sequence at a link-up) is classified against ``O`` and ``N``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - ``x - O <= N - O``
+     - Every flit before ``x`` is acknowledged, and ``O`` becomes ``x``. A nak with ``x != N`` also restarts
+       transmission from ``x`` (below).
+   * - ``O - x`` from 1 to 32
+     - Stale, ignored whole. A nak word can overtake a flit whose header carries an older ack.
+   * - any other
+     - Ignored whole. The peer never sends it.
+
+A restart from ``x`` makes ``x`` the next flit to send, and the flits ``x`` to ``N - 1`` are resent in order
+from the next flit boundary on, ahead of waiting control messages and new payload. New payload follows once
+they are sent. A restart during a replay starts the replay again from its own sequence. An ack that passes the
+next flit to send moves the replay on to the ack. These events restart transmission:
+
+* A nak word or a header nak, unless it names the sequence of the last restart and arrives within two flit
+  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges.
+* The replay timeout. When flits are unacked and ``O`` has not moved for ``REPLAY_TIMEOUT.timeout`` cycles in
+  which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
+  change of ``O`` and at every restart.
+* A link-up, where the peer's expected sequence is taken as an ack and, if it differs from ``N``, as a restart.
+
+Every restart from a sequence other than ``N`` is counted in ``CNT_REPLAY``. The restarts since ``O`` last
+moved are counted as well, and when this count exceeds ``REPLAY_TIMEOUT.limit`` (unless the limit is 0) the
+die retrains, counting the retrain in ``CNT_RETRAIN`` and ``CNT_REPLAY_RETRAIN``.
+
+Pacing. A flit packed at a narrow width may be resent at a wider one. The pacing rule of Messages holds for
+resent flits as well, with ``m`` the number of messages in the resent flit, so the receiver never extracts
+more than one message per cycle.
+
+Receiver
+~~~~~~~~
+
+The receiver keeps its expected sequence ``E``. It looks at a flit only when the flit passes both CRCs and
+the error rules, carries the up flag, and the receiver's own up flag is set. Flits that fail any of these
+conditions cause no nak. For such a flit with sequence ``s``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - payload flit with ``s = E``
+     - Accepted, its messages and credit return are delivered, and ``E`` becomes ``E + 1``.
+   * - payload flit with ``E - s`` from 1 to 32
+     - Duplicate. Its messages and credit return are dropped, and its ack fields are used.
+   * - any flit with ``s - E`` from 1 to 32
+     - A payload flit was lost. Its messages and credit return are dropped, its ack fields are used, and the
+       receiver starts to nak if it is not naking already.
+   * - any other
+     - Only the ack fields are used.
+
+While naking, the receiver sends ack kind 2 in every header, and it stops when the flit ``E`` is accepted. On
+starting to nak it requests one nak word on its lanes at once. The nak word carries ``E`` as it stands when
+the word is sent, and a request not yet sent is withdrawn when the flit ``E`` is accepted. If the receiver is
+still naking ``NAK_TIMER`` cycles after its last nak word request, it requests another. Every nak word sent
+is counted in ``CNT_NAK``. A nak word waits while a control flit is between its stamp and its launch (see
+Link messages), and a marker comes first when both fall in one slot.
+
+Retrain, link-up and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A warm retrain keeps the replay buffer, ``N``, ``O``, ``E`` and the credits. A payload flit that was numbered
+before the link dropped is kept and resent, even if it never left the lanes in full. At the link-up each die
+sends its ``E`` in the link-up message, and the peer takes it as an ack and restarts from it (above), so every
+message sent before, during and after a warm retrain arrives once and in order, at the new width. A die stops
+naking at every link-up.
+
+A cold link-up drops the replay buffer and sets ``N``, ``O`` and ``E`` to zero on both dies. The messages in
+payload flits that the die sent and the peer had not acknowledged, and those that had left the transmit queue
+but were not yet in a sent flit, are dropped with the queues and counted as set out for each port.
+
+A reset of die A is a cold link-up for die B. It loses these transfers and no others:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Direction
+     - Transfers lost
+     - Counted
+   * - accepted on A, for B
+     - every transfer accepted by A's ports and not delivered on B's ports by the cold link-up, including the
+       ones B held in its receive buffer. Those already in B's output FIFOs are still delivered.
+     - not counted
+   * - accepted on B, for A
+     - the transfers still in B's transmit queues, or in B's payload flits that A had not acknowledged to B,
+       at the cold link-up (stream beats and coherence messages)
+     - on B: stream in ``CNT_DROPPED``, coherence in ``CNT_COH_LOST``
+   * - accepted on B, for A
+     - the transfers A had acknowledged but not delivered on its ports when its reset began
+     - not counted
+
+An acknowledgement counts here when it reached B in a good flit before the cold link-up. Both counts can be
+predicted from the wire and the ports alone. AXI transactions cut by a cold link-up are completed as set out
+under AXI4 ports and are not counted.
+
+Replay start
+~~~~~~~~~~~~
+
+When a receiver starts to nak, the first word of the first resent flit is on the sender's ``lane_tx_o`` no
+later than the flit round trip plus 8 cycles after the nak decision, at every width and wire delay. A
+testbench observes both ends on the sender's ``lane_tx_o``. With ``F`` the first flit after the lost one that
+the receiver takes (good, with the up flag), ``L`` the cycle of the first word of ``F`` on the sender's
+``lane_tx_o``, ``D`` and ``R`` the ``RTT.one_way`` and ``RTT.rtt`` fields and ``W`` the flit time (4, 8 or 16
+cycles), the nak decision is cycle ``L + D + W + 2``, and the first resent word must appear by cycle
+``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit, so a test that
+measures it forces the gap into that case too.
 
 Reset
 -----
@@ -817,8 +956,8 @@ completes at the fourth rising edge at the earliest. Like any read it returns th
 before it completes. The stream and coherence inputs accept nothing until the link is up. With link enable at
 its reset value of 1 the die starts training at once, as a cold link-up.
 
-The peer sees a reset of this die as a lost link followed by a cold link-up. Traffic in flight in either
-direction may be lost at that cold link-up, within the rules of each port.
+The peer sees a reset of this die as a lost link followed by a cold link-up. The transfers in flight that
+the reset loses, and the counts the peer keeps of them, are listed under Replay.
 
 Stream port
 -----------
@@ -830,7 +969,8 @@ and the transmit queue had room after that cycle's transfers. The one exception 
 a cold link-up, described below. ``m_axis`` supports full backpressure, and a beat stays unchanged until it is
 taken. When the link drops for a warm retrain, queued beats wait and none is dropped from the queue.
 
-At a cold link-up the transmit queue is dropped, together with a beat accepted in the cold link-up cycle. If
+At a cold link-up the transmit queue is dropped, together with a beat accepted in the cold link-up cycle and
+every beat that had left the queue and was not acknowledged by the peer (see Replay). If
 an input packet was open (a beat without TLAST was accepted since the last TLAST), the remaining input beats of
 that packet are accepted and dropped up to and including its TLAST, with ``s_axis_tready_o`` high even while
 the link is down or the stream is disabled. Every dropped beat is counted in ``CNT_DROPPED``. On the output,
@@ -849,8 +989,8 @@ flag, and ``coh_*_rx_data_o`` is zero when it is clear. A class that is not drai
 stalled response port never blocks the request or snoop ports, and the reverse.
 
 At a cold link-up the messages in the three transmit queues are dropped, together with a message accepted in
-the cold link-up cycle, and each is counted in ``CNT_COH_LOST``. Messages already received are still
-delivered.
+the cold link-up cycle and every message that had left the queues and was not acknowledged by the peer (see
+Replay), and each is counted in ``CNT_COH_LOST``. Messages already received are still delivered.
 
 AXI4 ports (not yet built)
 --------------------------
@@ -906,7 +1046,7 @@ Access types:
 * RC: error counter. It saturates at all ones, and any write to it clears it whatever the strobes. An event in
   the cycle of the clear is counted after the clear.
 
-Registers and fields that belong to later work (replay, deterministic latency and time, the AXI4 bridge) are
+Registers and fields that belong to later work (deterministic latency and time, the AXI4 bridge) are
 marked as such.
 They hold their values but have no effect in this release, and their counters read zero.
 
@@ -1186,10 +1326,27 @@ link is disabled. A zero in ``AM_INTERVAL``, ``PATTERN_WORDS`` bits 15:0, the CR
    * - 0x04C
      - REPLAY_TIMEOUT
      - 15:0
-     -
+     - timeout
      - RW
      - 1024
-     - Replay timeout in cycles. Later work.
+     - Cycles without ack progress, while flits are unacked and the link is up, before the sender replays
+       from the oldest unacked flit. 0 is not supported.
+   * -
+     -
+     - 23:16
+     - limit
+     - RW
+     - 8
+     - Replays allowed while the oldest unacked flit stays the same. One more starts a retrain. 0 disables
+       the trigger.
+   * - 0x0F0
+     - NAK_TIMER
+     - 15:0
+     -
+     - RW
+     - 256
+     - Cycles after a nak word request before the receiver requests another while it still naks. 0 is not
+       supported.
 
 Arbitration and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1299,15 +1456,15 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
    * - 0x10C
      - CNT_NAK
      - 31:0
-     - Naks. Later work, reads zero and ignores writes.
+     - Nak words sent by this die.
    * - 0x110
      - CNT_REPLAY
      - 31:0
-     - Replays. Later work, reads zero and ignores writes.
+     - Restarts of transmission from an earlier sequence (see Replay).
    * - 0x114
      - CNT_TIMEOUT
      - 31:0
-     - Replay timeouts. Later work, reads zero and ignores writes.
+     - Replay timeouts.
    * - 0x118
      - CNT_LATE
      - 31:0
@@ -1316,7 +1473,8 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
      - CNT_DROPPED
      - 31:0
      - Stream input beats dropped at cold link-ups: the beats in the transmit queue, a beat accepted in the
-       cold link-up cycle, and the rest of a cut input packet.
+       cold link-up cycle, the rest of a cut input packet, and the beats that had left the queue and were
+       not acknowledged by the peer.
    * - 0x120
      - CNT_ABORTED
      - 31:0
@@ -1324,12 +1482,16 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
    * - 0x124
      - CNT_COH_LOST
      - 31:0
-     - Coherence messages dropped from the transmit queues at cold link-ups, including a message accepted in
-       the cold link-up cycle.
+     - Coherence messages dropped at cold link-ups: those in the transmit queues, a message accepted in the
+       cold link-up cycle, and those that had left the queues and were not acknowledged by the peer.
    * - 0x128
      - CNT_SB_DROP
      - 31:0
      - Received sideband messages dropped for a bad CRC-8 or an opcode other than 1 to 7.
+   * - 0x12C
+     - CNT_REPLAY_RETRAIN
+     - 31:0
+     - Retrains started by the replay limit (also counted in ``CNT_RETRAIN``).
    * - 0x140 + 4p
      - CNT_MARKERp (p = 0 to 17)
      - 15:0

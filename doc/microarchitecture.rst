@@ -86,7 +86,8 @@ scrambled fill, pattern word, PRBS or zero.
    * - t + 2
      - word on ``lane_tx_o`` (``LaneTxLat``), ``tx_flit_launch_o`` for the first word of a flit
    * - r, r + 3
-     - ``tx_nak_req_i`` in cycle r, earliest nak word on the lanes and ``tx_nak_sent_o`` in r + 3
+     - ``tx_nak_req_i`` in cycle r, earliest nak word on the lanes and ``tx_nak_sent_o`` in r + 3, carrying
+       ``tx_nak_seq_i`` of the cycle in which the word was planned
    * - h, h + 3
      - ``tx_nak_hold_i`` high in cycle h, no nak word from h + 3 on while the hold stays high
 
@@ -99,9 +100,11 @@ The planner follows these rules:
 - On entry to flit mode the planner sends one flit time of scrambled fill, then the first flit-mode marker.
 - ``tx_marker_notice_o`` is high while a marker is armed or in the two plan registers, and during the fill.
   It therefore rises at least one flit time before every flit-mode marker and falls after it.
-- A nak request is kept in a one-deep pending register. A second request replaces its sequence, so one nak
-  word carries the newest sequence. A nak word may take any planned slot except a marker and the slot after a
-  marker. Requests outside flit mode are dropped.
+- A one-cycle nak request sets a pending flag, and ``tx_nak_cancel_i`` clears it, a request in the same
+  cycle winning. The word takes ``tx_nak_seq_i`` in the cycle it is planned, so it carries the requester's
+  expected sequence as it stands then, and a request that the requester has withdrawn is never sent. A nak
+  word may take any planned slot except a marker and the slot after a marker. Requests outside flit mode are
+  dropped.
 - Every marker and nak word delays ``tx_beat_ready_o`` by one cycle. Nothing else stalls it.
 
 Each physical lane has its own scrambler. In align and flit modes it is seeded with the seed of the logical
@@ -180,8 +183,6 @@ Assertions: one beat per ready in flit mode, start of flit on every fourth beat,
 together, no gap in the flit word stream, a data word with the flit start after every flit-mode marker, no
 deskew overflow or underflow, the first released word is the start marker, one-to-one lane maps, offset held
 once locked, one word class per cycle after the vote, and known values on ready, lock and lane outputs.
-
-Later work: the nak request is tied off in ``ag_top`` and the nak outputs are unread until replay is built.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
 register-to-register path is 29 two-input gates in ``ag_lane_tx`` (marker interval compare), 27 in
@@ -263,7 +264,10 @@ state lasts one cycle, the pattern clear only in pattern mode, one ping in fligh
 while not taken on the sideband and on the control message port, and a map choice only after the own result.
 In ``ag_train_map`` the lane counts of both maps equal the chosen width.
 
-Later work: ``peer_expected_seq_o`` is for replay and is unread in ``ag_top``. Sync and sync acknowledge
+``peer_expected_seq_o`` goes to ``ag_replay``. A retrain request from ``ag_replay`` (the replay limit) starts a
+retrain like the error thresholds, sends the retrain message and is counted in ``replay_retrain_o`` as well.
+
+Later work: sync and sync acknowledge
 messages for time transfer are not sent, and the trained minimum N is not computed.
 
 ag_flit
@@ -278,7 +282,9 @@ ag_flit
    * - ``ag_flit_pack``
      - slot packer with two flit images, message cap per width, ``pack_slots_free_o``
    * - ``ag_flit_send``
-     - flit choice, header, sequence numbers, launch stamp, CRC insertion, beat serializer, nak hold
+     - flit choice, header, launch stamp, CRC insertion, beat serializer, nak hold, replay store beats
+   * - ``ag_replay``, ``ag_replay_rx``
+     - sequence numbers, replay buffer, ack and nak processing, receive sequence and nak requests (below)
    * - ``ag_flit_recv``
      - framing, buffer allocation, header and map decode, CRC check, verdict and its outputs
    * - ``ag_flit_extract``
@@ -307,9 +313,10 @@ would show no free slots until the send path took it, and no pick could be place
 that loses one cycle per flit, and the ``rate_x16`` and ``rate_x8`` runs then saw flits of 3 and 4 (7 and 8)
 messages in turn. The take changes only packer registers, so no path runs from the lane ready to the arbiter.
 
-The send path chooses the next flit in the cycle ``ag_lane`` takes beat 2 of the current one: a waiting
-control message once the nak hold has been high for four cycles, else the packed flit when the link is up, it
-holds a message or a header credit is waiting, and pacing allows it, else an idle flit. Pacing keeps the next
+The send path chooses the next flit in the cycle ``ag_lane`` takes beat 2 of the current one: a resent flit
+that ``ag_replay`` has staged, when the link is up and pacing allows it, else a waiting control message when
+the nak hold is up, else the packed flit when ``ag_replay`` allows a new flit, the link is up, it holds a
+message or a header credit is waiting, and pacing allows it, else an idle flit. Pacing keeps the next
 payload flit ``m`` cycles away after a flit of ``m`` messages. While ``flit_en_i`` is low the send path
 rebuilds an idle flit every cycle with beat 0 in the output register and CRC0 computed from it, so a start of
 flit is waiting when ``ag_lane`` first raises ready.
@@ -341,11 +348,17 @@ intervenes. A pick that joins an open flit while a closed flit waits is sent one
 10B + 2 + m cycles after it was accepted. This only happens while the flits leave full.
 
 The stamp of a control message is written at d as ``time_i + 2B + 2 + m``. After the choice the lane takes one
-beat per beat time, so this is the launch cycle as long as no nak word moves the lane. ``tx_nak_hold_o`` rises
-the cycle after a control message is accepted and stays high until its flit has launched. The control flit is
-chosen only after the hold has been high for four cycles, which covers a nak word that ``ag_lane`` planned
-just before the hold rose. A nak word can therefore wait behind a control flit for up to 6B + 8 cycles after
-the control message was accepted, which adds to the nak-to-replay time when the two meet.
+beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak word planned
+in cycle d or later can move it, because the word planned in d - 1 was the first word of beat 2. So
+``tx_nak_hold_o`` is raised from the cycle after beat 1 is taken while a control message waits, and a control
+flit is chosen only with the hold up. The hold stays up until the flit has launched, or drops after beat 2
+when a resent flit took the choice. A nak word therefore waits at most B - 1 + 2B + 3 + m cycles behind a
+control flit (6 at x16, 9 at x8, 15 at x4, markers included).
+
+A new payload flit is stored in the replay buffer from the staged image, beat 0 in d + 1 (after the header
+credit is patched in) and beats 1 to 3 in the next three cycles. The ack fields and the up flag in the stored
+copy are don't-care, because they are regenerated on every send. A resent flit is taken from the image that
+``ag_replay`` offers and goes through the same header, CRC and serializer steps as a new one.
 
 CRC
 ~~~
@@ -414,8 +427,192 @@ second packer image unless a flit is closed, a closed flit never empty, an arriv
 flit and only one per flit, claims and writes only of owned buffers, extraction only of busy buffers, and a
 bounded error queue.
 
-Later work: replay sits between packer and send path. The ack fields of received headers are not read, nak is
-never sent in the header, and there is no sequence check.
+ag_replay
+---------
+
+``ag_replay`` sits inside ``ag_flit`` between the packer, the send path and the deframer. ``ag_replay`` holds
+the transmit side (sequence numbers, replay buffer, ack and nak processing, timeout, fetch of resent flits)
+and ``ag_replay_rx`` the receive side (expected sequence, nak state, nak timer). The replay buffer is one
+``ag_ram_1p`` of 128 x 512 (eight ``fakeram7_128x64``), flit ``s`` at addresses ``{s[4:0], beat}``. It is
+written as new payload flits go out and read only while replaying, and a store always wins the port.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1
+     - clock, asynchronous reset
+   * - ``up_flag_i``
+     - in
+     - 1
+     - own up flag (``ag_train``)
+   * - ``link_up_i``
+     - in
+     - 1
+     - link committed, payload may be sent
+   * - ``cold_start_i``
+     - in
+     - 1
+     - one-cycle cold link-up pulse
+   * - ``peer_expected_seq_i``
+     - in
+     - 8
+     - peer's expected sequence from its link-up message, read in the cycle ``up_flag_i`` rises
+   * - ``rtt_i``
+     - in
+     - 16
+     - flit round trip (``RTT.rtt``)
+   * - ``replay_timeout_i``, ``replay_limit_i``, ``nak_timer_i``
+     - in
+     - 16, 8, 16
+     - ``REPLAY_TIMEOUT.timeout``, ``REPLAY_TIMEOUT.limit``, ``NAK_TIMER``
+   * - ``tx_next_seq_o``
+     - out
+     - 8
+     - N, the sequence of the next new payload flit
+   * - ``tx_idle_seq_o``
+     - out
+     - 8
+     - sequence field for idle and control flits, the next flit to send (N unless replaying)
+   * - ``tx_new_ok_o``
+     - out
+     - 1
+     - a new payload flit may be chosen (not replaying, fewer than 32 unacked, no drop count running)
+   * - ``tx_new_take_i``
+     - in
+     - 1
+     - the send path chose a new payload flit, numbered ``tx_next_seq_o``
+   * - ``tx_new_stream_i``, ``tx_new_coh_i``
+     - in
+     - 2, 4
+     - stream and coherence messages in that flit, with ``tx_new_take_i``
+   * - ``store_valid_i``, ``store_beat_i``, ``store_data_i``
+     - in
+     - 1, 2, 512
+     - beats of the new flit, 0 to 3 in order, from the cycle after the take
+   * - ``replay_valid_o``
+     - out
+     - 1
+     - a resent flit is staged
+   * - ``replay_flit_o``
+     - out
+     - 2048
+     - its stored image (header with sequence, kind and credit fields, slot map, slots)
+   * - ``replay_take_i``
+     - in
+     - 1
+     - the send path chose the staged flit (only with ``replay_valid_o``)
+   * - ``ack_kind_o``, ``ack_seq_o``
+     - out
+     - 2, 8
+     - ack fields for every header sent
+   * - ``rx_expected_seq_o``
+     - out
+     - 8
+     - E, for the deframer's accept check
+   * - ``rx_hdr_valid_i``, ``rx_hdr_i``
+     - in
+     - 1, 32
+     - header of a received flit that passed every check, carried the up flag and arrived with the own up
+       flag set
+   * - ``rx_nak_valid_i``, ``rx_nak_seq_i``
+     - in
+     - 1, 8
+     - nak word received (``ag_lane``)
+   * - ``tx_nak_req_o``, ``tx_nak_cancel_o``, ``tx_nak_seq_o``
+     - out
+     - 1, 1, 8
+     - nak word request and withdrawal pulses, and E for the word (``ag_lane``)
+   * - ``tx_nak_sent_i``
+     - in
+     - 1
+     - a nak word went out (``ag_lane``)
+   * - ``retrain_o``
+     - out
+     - 1
+     - pulse, the replay limit was exceeded
+   * - ``cnt_nak_o``, ``cnt_replay_o``, ``cnt_timeout_o``
+     - out
+     - 1 each
+     - counter pulses
+   * - ``drop_stream_o``, ``drop_coh_o``
+     - out
+     - 2, 4
+     - messages of one unacked flit dropped by a cold start, one flit per cycle
+
+Transmit side
+~~~~~~~~~~~~~
+
+The state is N (``next_q``), O (``oldest_q``), the next flit to send (``send_q``, equal to N unless
+replaying), the sequence of the last restart with a guard timer, the replay timer and the restart count. Two
+32-entry flop tables hold the stream and coherence message counts of every stored flit.
+
+Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
+in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with
+another event is dropped, which is safe because every header repeats the cumulative ack. K classifies the
+sequence against O and N as the specification sets out, moves O, and on a restart sets ``send_q``,
+invalidates the staged flit and stops the fetch in progress. ``send_q`` has one writer with this priority: a
+restart, then an ack beyond ``send_q``, then the increment of a take.
+
+The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N,
+nothing is staged and no store is running. A store takes the port whenever it comes and the fetch resumes
+after it. A flit is staged four reads and one cycle after the fetch starts, and the fetch of the next one
+starts in the cycle after a take. The send path chooses every flit time, so at x16 resent flits leave at
+every second choice and at x8 and x4 at every choice.
+
+A cold start copies O and N into the drop walk and clears the state. The walk then gives the counts of one
+unacked flit per cycle on ``drop_stream_o`` and ``drop_coh_o``. ``tx_new_ok_o`` stays low until it ends, so no
+new flit overwrites a count not yet read.
+
+Receive side
+~~~~~~~~~~~~
+
+E and the nak state change in the cycle after ``rx_hdr_valid_i``. A payload header with sequence E advances E,
+clears naking and pulses ``tx_nak_cancel_o``. A header ahead of E by 1 to 32 starts naking if it was not, and
+pulses ``tx_nak_req_o``. The nak timer restarts at every request and requests again on expiry. Naking also
+clears at every rise of ``up_flag_i`` and at a cold start.
+
+Latencies
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Path
+     - Cycles
+   * - ``rx_hdr_valid_i`` to ``rx_expected_seq_o``, ``ack_*_o``, ``tx_nak_req_o``
+     - 1
+   * - ``rx_nak_valid_i`` or ``rx_hdr_valid_i`` to O, ``tx_idle_seq_o`` and ``tx_new_ok_o``
+     - 2
+   * - ``rx_nak_valid_i`` (restart, no store running) to ``replay_valid_o``
+     - 7
+   * - ``replay_take_i`` to the next ``replay_valid_o`` (no store running)
+     - 6
+   * - ``tx_new_take_i`` to ``tx_next_seq_o`` incremented
+     - 1
+   * - replay timer expiry to restart applied
+     - 2
+   * - ``cold_start_i`` to the first ``drop_*_o``
+     - 2
+
+With the send path's own latency, a nak word that reaches ``ag_replay`` at x16 gives the first resent word on
+the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, choice to launch), plus up to
+3 cycles for a store in progress.
+
+Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
+only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
+flit, one event applied per cycle, nak requests only while naking and cancels only after a request, E never
+moved but by an accepted flit or a cold start.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000
 two-input cells and 11,900 flops) the longest path was the 64-bit stamp addition at the flit choice, mapped as
@@ -626,8 +823,8 @@ cycle after a read, so a hold register keeps the last read data until the next r
 become flop arrays, and any other size stops elaboration with an error. A read of an address written in the
 same cycle is undefined, and callers never do it (asserted).
 
-``ag_ram_1p`` maps 128 x 512 to eight ``fakeram7_128x64`` macros. It is not instantiated yet. It is sized for
-the replay buffer, 32 flits of 256 bytes.
+``ag_ram_1p`` maps 128 x 512 to eight ``fakeram7_128x64`` macros and holds the replay buffer, 32 flits of 256
+bytes.
 
 The wrappers have no reset, so their assertions (known controls and addresses) run from time zero.
 
@@ -635,18 +832,13 @@ The wrappers have no reset, so their assertions (known controls and addresses) r
 unit and gates the assertions of every unit.
 
 ``ag_top`` holds the 64-bit time counter as two 32-bit halves. The carry into the upper half is registered one
-count early, so each half is a 32-bit increment and the value is exact in every cycle (asserted). ``ag_top``
-ties the nak request of ``ag_lane`` to zero and leaves the nak outputs and ``peer_expected_seq_o`` unread until
-replay is built.
+count early, so each half is a 32-bit increment and the value is exact in every cycle (asserted).
 
 Later work
 ----------
 
-Three parts of the requirements are not built:
+Two parts of the requirements are not built:
 
-- Replay (``ag_replay``): a 32-flit buffer in ``ag_ram_1p`` between the packer and the send path, the sequence
-  check and nak on receive, nak words and header naks, ack coalescing, ``REPLAY_TIMEOUT``, the link-up expected
-  sequence as a cumulative ack, and the nak, replay and timeout counters.
 - Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
   stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
   ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
