@@ -1,4 +1,4 @@
-// Flit packing, header and CRC, beat serializer, deframing and message extraction.
+// Flit packing, replay, header and CRC, beat serializer, deframing and message extraction.
 module ag_flit
   import ag_pkg::*;
 (
@@ -12,6 +12,13 @@ module ag_flit
     input logic   link_up_i,
     input logic   cold_start_i,
     input width_e width_i,
+
+    // REPLAY CONFIGURATION
+    input logic [SeqW-1:0] peer_expected_seq_i,
+    input logic [    15:0] rtt_i,
+    input logic [    15:0] replay_timeout_i,
+    input logic [     7:0] replay_limit_i,
+    input logic [    15:0] nak_timer_i,
 
     // MESSAGES FROM AG_ARB
     input  logic                     pick_valid_i,
@@ -39,6 +46,12 @@ module ag_flit
     input  logic             tx_marker_notice_i,
     input  logic             tx_flit_launch_i,
     output logic             tx_nak_hold_o,
+    output logic             tx_nak_req_o,
+    output logic             tx_nak_cancel_o,
+    output logic [ SeqW-1:0] tx_nak_seq_o,
+    input  logic             tx_nak_sent_i,
+    input  logic             rx_nak_valid_i,
+    input  logic [ SeqW-1:0] rx_nak_seq_i,
     input  logic [BeatW-1:0] rx_beat_i,
     input  logic             rx_beat_valid_i,
     input  logic             rx_beat_sof_i,
@@ -56,7 +69,15 @@ module ag_flit
     // STATUS
     output logic            rx_crc_err_o,
     output logic            rx_up_flag_o,
-    output logic [SeqW-1:0] rx_expected_seq_o
+    output logic [SeqW-1:0] rx_expected_seq_o,
+
+    // REPLAY EVENTS
+    output logic       replay_retrain_o,
+    output logic       cnt_nak_o,
+    output logic       cnt_replay_o,
+    output logic       cnt_timeout_o,
+    output logic [2:0] drop_stream_o,  // messages dropped by a cold start, this cycle
+    output logic [4:0] drop_coh_o
 );
 
   `include "ag_assert.svh"
@@ -69,8 +90,27 @@ module ag_flit
   slot_code_e [NumSlots-1:0]            pack_map;
   logic       [NumSlots-1:0][SlotW-1:0] pack_slots;
   logic                                 pack_take;
-  logic                                 ack_valid;
+  ack_kind_e                            ack_kind;
   logic       [    SeqW-1:0]            ack_seq;
+  logic       [         2:0]            held_stream;
+  logic       [         4:0]            held_coh;
+
+  logic       [    SeqW-1:0]            tx_next_seq;
+  logic       [    SeqW-1:0]            tx_idle_seq;
+  logic                                 tx_new_ok;
+  logic       [         1:0]            tx_new_stream;
+  logic       [         3:0]            tx_new_coh;
+  logic                                 replay_valid;
+  logic       [   FlitW-1:0]            replay_flit;
+  logic                                 replay_take;
+  logic                                 store_valid;
+  logic       [         1:0]            store_beat;
+  logic       [   BeatW-1:0]            store_data;
+  logic                                 rx_hdr_valid;
+  flit_hdr_t                            rx_hdr;
+  logic       [    SeqW-1:0]            expected_seq;
+  logic       [         1:0]            walk_stream;
+  logic       [         3:0]            walk_coh;
 
   logic       [FlitBufs-1:0]            buf_free;
   logic                                 wr_valid;
@@ -97,7 +137,9 @@ module ag_flit
       .take_i           (pack_take),
       .count_o          (pack_count),
       .map_o            (pack_map),
-      .slots_o          (pack_slots)
+      .slots_o          (pack_slots),
+      .held_stream_o    (held_stream),
+      .held_coh_o       (held_coh)
   );
 
   ag_flit_send u_send (
@@ -107,7 +149,6 @@ module ag_flit
       .flit_en_i         (flit_en_i),
       .up_flag_i         (up_flag_i),
       .link_up_i         (link_up_i),
-      .cold_start_i      (cold_start_i),
       .width_i           (width_i),
       .pack_count_i      (pack_count),
       .pack_map_i        (pack_map),
@@ -117,8 +158,19 @@ module ag_flit
       .hdr_credit_class_i(hdr_credit_class_i),
       .hdr_credit_count_i(hdr_credit_count_i),
       .hdr_credit_take_o (hdr_credit_take_o),
-      .ack_valid_i       (ack_valid),
+      .ack_kind_i        (ack_kind),
       .ack_seq_i         (ack_seq),
+      .tx_next_seq_i     (tx_next_seq),
+      .tx_idle_seq_i     (tx_idle_seq),
+      .tx_new_ok_i       (tx_new_ok),
+      .tx_new_stream_o   (tx_new_stream),
+      .tx_new_coh_o      (tx_new_coh),
+      .replay_valid_i    (replay_valid),
+      .replay_flit_i     (replay_flit),
+      .replay_take_o     (replay_take),
+      .store_valid_o     (store_valid),
+      .store_beat_o      (store_beat),
+      .store_data_o      (store_data),
       .ctrl_tx_valid_i   (ctrl_tx_valid_i),
       .ctrl_tx_i         (ctrl_tx_i),
       .ctrl_tx_ready_o   (ctrl_tx_ready_o),
@@ -131,6 +183,77 @@ module ag_flit
       .tx_nak_hold_o     (tx_nak_hold_o)
   );
 
+  // REPLAY
+  ag_replay u_replay (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .up_flag_i          (up_flag_i),
+      .link_up_i          (link_up_i),
+      .cold_start_i       (cold_start_i),
+      .peer_expected_seq_i(peer_expected_seq_i),
+      .rtt_i              (rtt_i),
+      .replay_timeout_i   (replay_timeout_i),
+      .replay_limit_i     (replay_limit_i),
+      .nak_timer_i        (nak_timer_i),
+      .tx_next_seq_o      (tx_next_seq),
+      .tx_idle_seq_o      (tx_idle_seq),
+      .tx_new_ok_o        (tx_new_ok),
+      .tx_new_take_i      (pack_take),
+      .tx_new_stream_i    (tx_new_stream),
+      .tx_new_coh_i       (tx_new_coh),
+      .store_valid_i      (store_valid),
+      .store_beat_i       (store_beat),
+      .store_data_i       (store_data),
+      .replay_valid_o     (replay_valid),
+      .replay_flit_o      (replay_flit),
+      .replay_take_i      (replay_take),
+      .ack_kind_o         (ack_kind),
+      .ack_seq_o          (ack_seq),
+      .rx_expected_seq_o  (expected_seq),
+      .rx_hdr_valid_i     (rx_hdr_valid),
+      .rx_hdr_i           (rx_hdr),
+      .rx_nak_valid_i     (rx_nak_valid_i),
+      .rx_nak_seq_i       (rx_nak_seq_i),
+      .tx_nak_req_o       (tx_nak_req_o),
+      .tx_nak_cancel_o    (tx_nak_cancel_o),
+      .tx_nak_seq_o       (tx_nak_seq_o),
+      .tx_nak_sent_i      (tx_nak_sent_i),
+      .retrain_o          (replay_retrain_o),
+      .cnt_nak_o          (cnt_nak_o),
+      .cnt_replay_o       (cnt_replay_o),
+      .cnt_timeout_o      (cnt_timeout_o),
+      .drop_stream_o      (walk_stream),
+      .drop_coh_o         (walk_coh)
+  );
+
+  assign rx_expected_seq_o = expected_seq;
+
+  // COLD START DROP COUNTS
+  // Messages in the packer images and the one offered by the arbiter are lost with the cold start, and are
+  // reported the cycle after it. The unacked flits follow from the cycle after that.
+  logic [2:0] cold_stream_q;
+  logic [4:0] cold_coh_q;
+  logic [ClassW-1:0] offered_class;
+
+  assign offered_class = pick_msg_i[ClassW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cold_stream_q <= '0;
+      cold_coh_q    <= '0;
+    end else if (cold_start_i) begin
+      cold_stream_q <= held_stream + 3'(pick_valid_i && (offered_class == ClassW'(CLS_STREAM)));
+      cold_coh_q    <= held_coh + 5'(pick_valid_i && (offered_class >= ClassW'(CLS_CREQ)) &&
+                                     (offered_class <= ClassW'(CLS_CRSP)));
+    end else begin
+      cold_stream_q <= '0;
+      cold_coh_q    <= '0;
+    end
+  end
+
+  assign drop_stream_o = cold_stream_q + 3'(walk_stream);
+  assign drop_coh_o    = cold_coh_q + 5'(walk_coh);
+
   // RECEIVE
   ag_flit_recv #(
       .NumBufs(FlitBufs),
@@ -142,6 +265,7 @@ module ag_flit
       .up_flag_i        (up_flag_i),
       .flit_en_i        (flit_en_i),
       .cold_start_i     (cold_start_i),
+      .expected_seq_i   (expected_seq),
       .rx_beat_i        (rx_beat_i),
       .rx_beat_valid_i  (rx_beat_valid_i),
       .rx_beat_sof_i    (rx_beat_sof_i),
@@ -164,9 +288,8 @@ module ag_flit
       .rx_credit_count_o(rx_credit_count_o),
       .rx_crc_err_o     (rx_crc_err_o),
       .rx_up_flag_o     (rx_up_flag_o),
-      .rx_expected_seq_o(rx_expected_seq_o),
-      .ack_valid_o      (ack_valid),
-      .ack_seq_o        (ack_seq)
+      .rx_hdr_valid_o   (rx_hdr_valid),
+      .rx_hdr_o         (rx_hdr)
   );
 
   ag_flit_extract #(

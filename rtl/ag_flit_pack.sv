@@ -17,7 +17,11 @@ module ag_flit_pack
     input  logic                                 take_i,
     output logic       [         3:0]            count_o,
     output slot_code_e [NumSlots-1:0]            map_o,
-    output logic       [NumSlots-1:0][SlotW-1:0] slots_o
+    output logic       [NumSlots-1:0][SlotW-1:0] slots_o,
+
+    // MESSAGES HELD IN BOTH IMAGES
+    output logic [2:0] held_stream_o,
+    output logic [4:0] held_coh_o
 );
 
   `include "ag_assert.svh"
@@ -135,6 +139,25 @@ module ag_flit_pack
   assign count_o           = image_q[send_image].count;
   assign map_o             = image_q[send_image].map;
   assign slots_o           = image_q[send_image].slots;
+
+  // HELD MESSAGES
+  always_comb begin
+    held_stream_o = '0;
+    held_coh_o    = '0;
+    for (int unsigned i = 0; i < NumImages; i++) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (image_q[i].map[s] == SLOT_HEAD) begin
+          if (image_q[i].slots[s][ClassW-1:0] == ClassW'(CLS_STREAM)) begin
+            held_stream_o = held_stream_o + 3'd1;
+          end
+          if ((image_q[i].slots[s][ClassW-1:0] >= ClassW'(CLS_CREQ)) &&
+              (image_q[i].slots[s][ClassW-1:0] <= ClassW'(CLS_CRSP))) begin
+            held_coh_o = held_coh_o + 5'd1;
+          end
+        end
+      end
+    end
+  end
 
   // ASSERTIONS
   `AG_ASSERT(PickLength, pick_valid_i |-> (length >= 4'd1) && (length <= 4'(MaxMsgSlots)))

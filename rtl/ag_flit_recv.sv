@@ -11,6 +11,7 @@ module ag_flit_recv
     input logic              flit_en_i,
     input logic              up_flag_i,
     input logic              cold_start_i,
+    input logic [  SeqW-1:0] expected_seq_i,
 
     // BEATS FROM AG_LANE
     input logic [BeatW-1:0] rx_beat_i,
@@ -39,9 +40,8 @@ module ag_flit_recv
     output logic       [CreditW-1:0] rx_credit_count_o,
     output logic                     rx_crc_err_o,
     output logic                     rx_up_flag_o,
-    output logic       [   SeqW-1:0] rx_expected_seq_o,
-    output logic                     ack_valid_o,
-    output logic       [   SeqW-1:0] ack_seq_o
+    output logic                     rx_hdr_valid_o,
+    output flit_hdr_t                rx_hdr_o
 );
 
   `include "ag_assert.svh"
@@ -129,9 +129,7 @@ module ag_flit_recv
   logic       [    BufIdxW-1:0] alloc_buf;
   logic                         alloc_ok;
   logic                         take;
-  // verilator lint_off UNUSEDSIGNAL
-  flit_hdr_t                    beat_hdr;  // ack fields are for the replay unit
-  // verilator lint_on UNUSEDSIGNAL
+  flit_hdr_t                    beat_hdr;
   logic                         needs_buf;
   logic                         holds_buf;
   logic       [            1:0] beat_index;
@@ -148,6 +146,7 @@ module ag_flit_recv
   // verilator lint_on UNUSEDSIGNAL
   flit_kind_e                   meta_kind_q;
   logic       [       SeqW-1:0] meta_seq_q;
+  flit_hdr_t                    meta_hdr_q;
   logic       [     ClassW-1:0] meta_credit_class_q;
   logic       [    CreditW-1:0] meta_credit_count_q;
   logic                         meta_map_ok_q;
@@ -193,8 +192,9 @@ module ag_flit_recv
   logic       [    CreditW-1:0] credit_count_q;
   logic                         crc_err_q;
   logic                         up_q;
-  logic                         have_q;
-  logic       [       SeqW-1:0] last_seq_q;
+  logic                         taken;
+  logic                         hdr_valid_q;
+  flit_hdr_t                    hdr_q;
 
   // FRAMING
   // Only payload flits take a buffer, as idle and control flits have nothing to extract. A start of flit
@@ -299,6 +299,7 @@ module ag_flit_recv
     if (!rst_ni) begin
       meta_kind_q         <= FLIT_IDLE;
       meta_seq_q          <= '0;
+      meta_hdr_q          <= '0;
       meta_credit_class_q <= '0;
       meta_credit_count_q <= '0;
       meta_map_ok_q       <= 1'b0;
@@ -310,6 +311,7 @@ module ag_flit_recv
     end else if (take && (beat_index == 2'd0)) begin
       meta_kind_q         <= beat_hdr.kind;
       meta_seq_q          <= beat_hdr.seq;
+      meta_hdr_q          <= beat_hdr;
       meta_credit_class_q <= beat_hdr.credit_class;
       meta_credit_count_q <= beat_hdr.credit_count;
       meta_map_ok_q       <= map_well_formed(beat_map.slot);
@@ -432,8 +434,12 @@ module ag_flit_recv
     endcase
   end
 
+  // Only a good flit with the up flag, while the own up flag is set, is judged by the replay rules. A payload
+  // flit is accepted only with the expected sequence, so duplicates and flits after a gap are dropped with
+  // their messages and credit return.
   assign good = crc_ok && form_ok;
-  assign accept = verdict && good && (meta_kind_q == FLIT_PAYLOAD) && up_flag_i;
+  assign taken = verdict && good && meta_up_q && up_flag_i;
+  assign accept = taken && (meta_kind_q == FLIT_PAYLOAD) && (meta_seq_q == expected_seq_i);
   assign drain = accept && (meta_heads_q != '0);
 
   assign drain_valid_o = drain;
@@ -479,24 +485,21 @@ module ag_flit_recv
       credit_class_q <= CLS_AW;
       credit_count_q <= '0;
       up_q           <= 1'b0;
-      have_q         <= 1'b0;
-      last_seq_q     <= '0;
+      hdr_valid_q    <= 1'b0;
+      hdr_q          <= '0;
     end else begin
       ctrl_valid_q   <= verdict && good && (meta_kind_q == FLIT_CONTROL);
       credit_valid_q <= accept && (meta_credit_count_q != '0);
       up_q           <= verdict && good && meta_up_q;
+      hdr_valid_q    <= taken;
       if (verdict && good) begin
         ctrl_q         <= ctrl_msg_t'(meta_slot0_q);
         ctrl_stamp_q   <= meta_stamp_q;
         credit_class_q <= msg_class_e'(meta_credit_class_q);
         credit_count_q <= meta_credit_count_q;
       end
-      if (cold_start_i) begin
-        have_q     <= 1'b0;
-        last_seq_q <= '0;
-      end else if (accept) begin
-        have_q     <= 1'b1;
-        last_seq_q <= meta_seq_q;
+      if (taken) begin
+        hdr_q <= meta_hdr_q;
       end
     end
   end
@@ -509,9 +512,8 @@ module ag_flit_recv
   assign rx_credit_count_o = credit_count_q;
   assign rx_crc_err_o      = crc_err_q;
   assign rx_up_flag_o      = up_q;
-  assign rx_expected_seq_o = have_q ? last_seq_q + 1'b1 : '0;
-  assign ack_valid_o       = have_q;
-  assign ack_seq_o         = last_seq_q;
+  assign rx_hdr_valid_o    = hdr_valid_q;
+  assign rx_hdr_o          = hdr_q;
 
   // ASSERTIONS
   // The lanes may still deliver the tail of a flit in the cycles after flits were switched off. A second
@@ -530,5 +532,6 @@ module ag_flit_recv
   `AG_COVER(OverrunSeen, overrun)
   `AG_COVER(BadCrc, verdict && !crc_ok)
   `AG_COVER(BadForm, verdict && crc_ok && !form_ok)
+  `AG_COVER(OutOfSequence, taken && (meta_kind_q == FLIT_PAYLOAD) && (meta_seq_q != expected_seq_i))
 
 endmodule

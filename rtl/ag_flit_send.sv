@@ -8,7 +8,6 @@ module ag_flit_send
     input logic                flit_en_i,
     input logic                up_flag_i,
     input logic                link_up_i,
-    input logic                cold_start_i,
     input width_e              width_i,
 
     // PACKED FLIT
@@ -22,8 +21,21 @@ module ag_flit_send
     input  msg_class_e               hdr_credit_class_i,
     input  logic       [CreditW-1:0] hdr_credit_count_i,
     output logic                     hdr_credit_take_o,
-    input  logic                     ack_valid_i,
+    input  ack_kind_e                ack_kind_i,
     input  logic       [   SeqW-1:0] ack_seq_i,
+
+    // REPLAY
+    input  logic             [   SeqW-1:0] tx_next_seq_i,
+    input  logic             [   SeqW-1:0] tx_idle_seq_i,
+    input  logic                           tx_new_ok_i,
+    output logic             [        1:0] tx_new_stream_o,
+    output logic             [        3:0] tx_new_coh_o,
+    input  logic                           replay_valid_i,
+    input  logic             [  FlitW-1:0] replay_flit_i,
+    output logic                           replay_take_o,
+    output logic                           store_valid_o,
+    output logic             [        1:0] store_beat_o,
+    output logic             [  BeatW-1:0] store_data_o,
 
     // CONTROL MESSAGES
     input  logic      ctrl_tx_valid_i,
@@ -42,10 +54,6 @@ module ag_flit_send
 
   `include "ag_assert.svh"
 
-  // A nak word let through just before the hold rises can still stall the lane a few cycles later, so a
-  // control flit is stamped only once the hold has been up this long.
-  localparam int unsigned HoldLead = 4;
-  localparam int unsigned HoldAgeW = 3;
   localparam int unsigned PaceW = 4;
   localparam int unsigned CrcW = 32;
   localparam int unsigned HalfBytes = Crc0Byte;  // bytes under each CRC
@@ -73,6 +81,26 @@ module ag_flit_send
       end
     end
     return flit;
+  endfunction
+
+  // slots of a stored flit image, the inverse of flit_image
+  function automatic slots_t image_slots(input logic [FlitW-1:0] flit);
+    slots_t slots;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      for (int unsigned j = 0; j < SlotBytes; j++) begin
+        slots[s][8*j+:8] = flit[8*slot_byte(s, j)+:8];
+      end
+    end
+    return slots;
+  endfunction
+
+  function automatic logic [3:0] head_count(input slot_code_e [NumSlots-1:0] map);
+    logic [3:0] count;
+    count = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      count = count + 4'(map[s] == SLOT_HEAD);
+    end
+    return count;
   endfunction
 
   // cycles from the decision to the first word on the lanes
@@ -113,9 +141,17 @@ module ag_flit_send
   logic                                     decide;
   logic                                     ctrl_go;
   logic                                     payload_go;
+  logic                                     replay_go;
   logic                                     take_q;
-  logic       [                   SeqW-1:0] next_seq_q;
   logic       [                  PaceW-1:0] pace_q;
+  // the ack fields and the up flag of a stored flit are regenerated, so they are not read
+  // verilator lint_off UNUSEDSIGNAL
+  flit_hdr_t                                replay_hdr;
+  slot_map_t                                replay_map;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [                        3:0] replay_count;
+  logic       [                        2:0] store_left_q;
+  logic       [                        1:0] store_beat_q;
 
   crc_phase_e                               phase_q;
   logic       [            8*BeatBytes-1:0] crc_low_data;
@@ -134,7 +170,6 @@ module ag_flit_send
   logic [InFlightW-1:0] ctrl_flight_q, ctrl_flight_d;
   logic ctrl_launch;
   logic hold_q, hold_d;
-  logic [ HoldAgeW-1:0]             hold_age_q;
 
   logic                             sof_accept;
   logic [LaneTxLat-1:0]             launch_sof_q;
@@ -147,15 +182,38 @@ module ag_flit_send
   assign refresh = !flit_en_i || !beat_valid_q;
   assign accept = beat_valid_q && tx_beat_ready_i;
   assign decide = !refresh && accept && (beat_idx_q == 2'd2);
-  assign ctrl_go = ctrl_pend_q && (hold_age_q >= HoldAgeW'(HoldLead));
-  assign payload_go  = !ctrl_go && link_up_i && ((pack_count_i != '0) || hdr_credit_valid_i) &&
-                       (pace_q == '0);
+  // A staged resent flit goes first, then a control flit under the hold, then new payload.
+  assign replay_hdr = flit_hdr_t'(replay_flit_i[8*HdrByte+:32]);
+  assign replay_map = slot_map_t'(replay_flit_i[8*SlotMapByte+:32]);
+  assign replay_count = head_count(replay_map.slot);
+  assign replay_go = replay_valid_i && link_up_i && (pace_q == '0);
+  assign ctrl_go = !replay_go && ctrl_pend_q && hold_q;
+  assign payload_go  = !replay_go && !ctrl_go && link_up_i && tx_new_ok_i &&
+                       ((pack_count_i != '0) || hdr_credit_valid_i) && (pace_q == '0);
   assign pack_take_o = decide && payload_go;
+  assign replay_take_o = decide && replay_go;
+
+  // stream and coherence messages of a new flit, for the counts dropped at a cold link-up
+  always_comb begin
+    tx_new_stream_o = '0;
+    tx_new_coh_o    = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (pack_map_i[s] == SLOT_HEAD) begin
+        if (pack_slots_i[s][ClassW-1:0] == ClassW'(CLS_STREAM)) begin
+          tx_new_stream_o = tx_new_stream_o + 2'd1;
+        end
+        if ((pack_slots_i[s][ClassW-1:0] >= ClassW'(CLS_CREQ)) &&
+            (pack_slots_i[s][ClassW-1:0] <= ClassW'(CLS_CRSP))) begin
+          tx_new_coh_o = tx_new_coh_o + 4'd1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     next_hdr           = '0;
-    next_hdr.seq       = next_seq_q;
-    next_hdr.ack_kind  = ack_valid_i ? ACK_ACK : ACK_NONE;
+    next_hdr.seq       = tx_idle_seq_i;
+    next_hdr.ack_kind  = ack_kind_i;
     next_hdr.ack_seq   = ack_seq_i;
     next_hdr.kind      = FLIT_IDLE;
     next_map           = '0;
@@ -169,7 +227,15 @@ module ag_flit_send
       next_hdr.kind    = FLIT_CONTROL;
       next_map.slot[0] = SLOT_HEAD;
       next_slots[0]    = stamped_ctrl;
+    end else if (!refresh && replay_go) begin
+      next_hdr.seq          = replay_hdr.seq;
+      next_hdr.kind         = FLIT_PAYLOAD;
+      next_hdr.credit_class = replay_hdr.credit_class;
+      next_hdr.credit_count = replay_hdr.credit_count;
+      next_map.slot         = replay_map.slot;
+      next_slots            = image_slots(replay_flit_i);
     end else if (!refresh && payload_go) begin
+      next_hdr.seq  = tx_next_seq_i;
       next_hdr.kind = FLIT_PAYLOAD;
       next_map.slot = pack_map_i;
       next_slots    = pack_slots_i;
@@ -191,13 +257,14 @@ module ag_flit_send
 
   assign stage_image = flit_image(stage_hdr, stage_map_q, stage_slots_q);
 
+  // The stage keeps a new flit until its last beat is stored, even when the lanes stop under it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_hdr_q   <= '0;
       stage_map_q   <= '0;
       stage_slots_q <= '0;
       stage_stamp_q <= '0;
-    end else if (refresh || decide) begin
+    end else if ((refresh && (store_left_q <= 3'd1)) || decide) begin
       stage_hdr_q   <= next_hdr;
       stage_map_q   <= next_map;
       stage_slots_q <= next_slots;
@@ -209,17 +276,12 @@ module ag_flit_send
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q     <= 1'b0;
-      next_seq_q <= '0;
-      pace_q     <= '0;
+      take_q       <= 1'b0;
+      pace_q       <= '0;
+      store_left_q <= '0;
+      store_beat_q <= '0;
     end else begin
       take_q <= decide && payload_go;
-
-      if (cold_start_i) begin
-        next_seq_q <= '0;
-      end else if (decide && payload_go) begin
-        next_seq_q <= next_seq_q + 1'b1;
-      end
 
       // A flit of m messages keeps the next payload flit start m cycles after its own. Decisions are one flit
       // time apart, and the count is read one cycle after it is loaded, so m - 1 is loaded.
@@ -227,13 +289,27 @@ module ag_flit_send
         pace_q <= '0;
       end else if (decide && payload_go) begin
         pace_q <= (pack_count_i != '0) ? pack_count_i - 1'b1 : '0;
+      end else if (decide && replay_go) begin
+        pace_q <= (replay_count != '0) ? replay_count - 1'b1 : '0;
       end else if (pace_q != '0) begin
         pace_q <= pace_q - 1'b1;
+      end
+
+      // store beats 0 to 3 of a new flit in the four cycles after its choice
+      if (decide && payload_go) begin
+        store_left_q <= 3'd4;
+        store_beat_q <= 2'd0;
+      end else if (store_left_q != '0) begin
+        store_left_q <= store_left_q - 1'b1;
+        store_beat_q <= store_beat_q + 2'd1;
       end
     end
   end
 
   assign hdr_credit_take_o = take_q;
+  assign store_valid_o     = (store_left_q != '0);
+  assign store_beat_o      = store_beat_q;
+  assign store_data_o      = stage_image[BeatW*store_beat_q+:BeatW];
 
   // CRC
   // Two trees serve both halves, CRC0 the cycle after the decision and CRC1 the cycle after that. While the
@@ -390,7 +466,13 @@ module ag_flit_send
   assign ctrl_pend_d = flit_en_i && ((ctrl_pend_q && !(decide && ctrl_go)) || ctrl_take);
   assign ctrl_flight_d = !flit_en_i ? '0 :
                          ctrl_flight_q + InFlightW'(decide && ctrl_go) - InFlightW'(ctrl_launch);
-  assign hold_d = ctrl_pend_d || (ctrl_flight_d != '0);
+
+  // Only a nak word planned in the choice cycle or later moves the launch, because the lane planned the first
+  // word of beat 2 the cycle before. The hold therefore rises once beat 1 has been taken, so it is up at
+  // every choice a control flit can win, and it lasts until that flit has launched.
+  assign hold_d = (ctrl_flight_d != '0) ||
+                  (ctrl_pend_d && !refresh && !(decide && ctrl_go) &&
+                   ((beat_idx_q == 2'd2) || ((beat_idx_q == 2'd1) && accept)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -398,17 +480,11 @@ module ag_flit_send
       ctrl_pend_q   <= 1'b0;
       ctrl_flight_q <= '0;
       hold_q        <= 1'b0;
-      hold_age_q    <= '0;
     end else begin
       ctrl_ready_q  <= flit_en_i && !ctrl_pend_d;
       ctrl_pend_q   <= ctrl_pend_d;
       ctrl_flight_q <= ctrl_flight_d;
       hold_q        <= hold_d;
-      if (!(hold_q && hold_d)) begin
-        hold_age_q <= '0;
-      end else if (hold_age_q != '1) begin
-        hold_age_q <= hold_age_q + 1'b1;
-      end
     end
   end
 
@@ -430,11 +506,18 @@ module ag_flit_send
   `AG_ASSERT(FlightBounded, ctrl_flight_q != '1)
   `AG_ASSERT(WidthSteady, flit_en_i && $past(flit_en_i) |-> $stable(width_i))
   `AG_ASSERT(PayloadOnlyUp, pack_take_o |-> link_up_i)
+  `AG_ASSERT(ReplayOnlyUp, replay_take_o |-> link_up_i)
+  `AG_ASSERT(OneChoice, !(pack_take_o && replay_take_o))
+  `AG_ASSERT(StoreBeforeNextTake, pack_take_o |-> store_left_q <= 3'd1)
+  `AG_ASSERT(ControlUnderHold, decide && ctrl_go |-> hold_q)
   `AG_ASSERT(CtrlOneSlot, ctrl_tx_valid_i |-> ctrl_tx_i.head.len == 3'd1)
   `AG_ASSERT_KNOWN(ValidKnown, tx_beat_valid_o)
   `AG_ASSERT_KNOWN(SofKnown, tx_beat_sof_o)
   `AG_ASSERT_KNOWN(HoldKnown, tx_nak_hold_o)
   `AG_COVER(ControlWithMarker, decide && ctrl_go && tx_marker_notice_i)
   `AG_COVER(PacedPayload, decide && !ctrl_go && link_up_i && (pack_count_i != '0) && (pace_q != '0))
+  `AG_COVER(PacedReplay, decide && replay_valid_i && link_up_i && (pace_q != '0))
+  `AG_COVER(ReplayBeforeControl, decide && replay_go && ctrl_pend_q)
+  `AG_COVER(StoreCutByRefresh, refresh && (store_left_q > 3'd1))
 
 endmodule

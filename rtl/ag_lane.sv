@@ -29,7 +29,8 @@ module ag_lane
     output logic             tx_marker_notice_o,  // a marker precedes the next flit start
     output logic             tx_flit_launch_o,    // first word of a flit on lane_tx_o
     input  logic             tx_nak_req_i,
-    input  logic [ SeqW-1:0] tx_nak_seq_i,
+    input  logic             tx_nak_cancel_i,     // withdraw a request not yet sent
+    input  logic [ SeqW-1:0] tx_nak_seq_i,        // sampled when the word is planned
     input  logic             tx_nak_hold_i,       // defer nak words
     output logic             tx_nak_sent_o,
 
@@ -139,6 +140,7 @@ module ag_lane
       .tx_marker_notice_o(tx_marker_notice_o),
       .tx_flit_launch_o  (tx_flit_launch_o),
       .tx_nak_req_i      (tx_nak_req_i),
+      .tx_nak_cancel_i   (tx_nak_cancel_i),
       .tx_nak_seq_i      (tx_nak_seq_i),
       .tx_nak_hold_i     (tx_nak_hold_i),
       .tx_nak_sent_o     (tx_nak_sent_o)

@@ -20,6 +20,7 @@ module ag_lane_tx
     output logic tx_marker_notice_o,
     output logic tx_flit_launch_o,
     input logic tx_nak_req_i,
+    input logic tx_nak_cancel_i,
     input logic [SeqW-1:0] tx_nak_seq_i,
     input logic tx_nak_hold_i,
     output logic tx_nak_sent_o
@@ -61,7 +62,6 @@ module ag_lane_tx
   logic after_marker_q, after_marker_d;
   logic [CountW-1:0] count_q, count_d;
   logic nak_pend_q, nak_pend_d;
-  logic [SeqW-1:0] nak_seq_q, nak_seq_d;
   slot_t plan_d, plan_a_q, plan_b_q;
   logic              ready_q;
   logic              notice_q;
@@ -88,7 +88,9 @@ module ag_lane_tx
   assign lead_now   = restart ? 1'b1 : lead_q;
   assign since_next = (&since_now) ? since_now : since_now + 1'b1;
   assign flit_start = (word_now == '0) && (beat_now == '0);
-  assign nak_want   = nak_pend_q || tx_nak_req_i;
+  // A request that was withdrawn before its slot came is never sent, and the word carries the sequence of the
+  // cycle it is planned in.
+  assign nak_want   = (nak_pend_q && !tx_nak_cancel_i) || tx_nak_req_i;
   assign flit_cycles = width_cycles(width_i);
 
   always_comb begin
@@ -112,7 +114,6 @@ module ag_lane_tx
     after_marker_d = 1'b0;
     count_d        = count_q;
     nak_pend_d     = nak_want;
-    nak_seq_d      = tx_nak_req_i ? tx_nak_seq_i : nak_seq_q;
 
     unique case (mode_i)
       LANE_PATTERN: begin
@@ -159,7 +160,7 @@ module ag_lane_tx
         end else if (nak_want && !tx_nak_hold_i && !after_marker_q) begin
           // nak words do not count towards the marker interval, so arming one flit ahead stays exact
           plan_d.kind = WORD_NAK;
-          plan_d.seq  = nak_seq_d;
+          plan_d.seq  = tx_nak_seq_i;
           nak_pend_d  = 1'b0;
           since_d     = since_now;
         end else begin
@@ -203,7 +204,6 @@ module ag_lane_tx
       after_marker_q <= 1'b0;
       count_q        <= '0;
       nak_pend_q     <= 1'b0;
-      nak_seq_q      <= '0;
       plan_a_q       <= '0;
       plan_b_q       <= '0;
       ready_q        <= 1'b0;
@@ -219,7 +219,6 @@ module ag_lane_tx
       after_marker_q <= after_marker_d;
       count_q <= count_d;
       nak_pend_q <= nak_pend_d;
-      nak_seq_q <= nak_seq_d;
       plan_a_q <= plan_d;
       plan_b_q <= plan_a_q;
       ready_q <= (plan_d.kind == WORD_DATA) && (plan_d.word == '0);

@@ -318,6 +318,8 @@ package ag_pkg;
   localparam logic [11:0] RegCntAborted = 12'h120;
   localparam logic [11:0] RegCntCohLost = 12'h124;
   localparam logic [11:0] RegCntSbDrop = 12'h128;
+  localparam logic [11:0] RegCntReplayRetrain = 12'h12C;
+  localparam logic [11:0] RegNakTimer = 12'h0F0;
   localparam logic [11:0] RegCntMarker0 = 12'h140;  // physical lane p at 0x140 + 4p
   localparam logic [11:0] RegTimeLo = 12'h200;
   localparam logic [11:0] RegTimeHi = 12'h204;

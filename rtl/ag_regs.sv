@@ -52,6 +52,17 @@ module ag_regs
     input logic                stream_abort_i,
     input logic [         3:0] coh_lost_i,       // messages this cycle
 
+    // REPLAY
+    output logic [15:0] replay_timeout_o,
+    output logic [ 7:0] replay_limit_o,
+    output logic [15:0] nak_timer_o,
+    input  logic        replay_cnt_nak_i,
+    input  logic        replay_cnt_replay_i,
+    input  logic        replay_cnt_timeout_i,
+    input  logic        replay_retrain_i,
+    input  logic [ 2:0] replay_drop_stream_i,  // messages dropped by a cold start after leaving the queue
+    input  logic [ 4:0] replay_drop_coh_i,
+
     // TIME
     input logic [StampW-1:0] time_i
 );
@@ -69,6 +80,8 @@ module ag_regs
   localparam logic [19:0] DefBackoff = 20'd2000;
   localparam logic [3:0] DefColdAfter = 4'd3;
   localparam logic [15:0] DefReplayTimeout = 16'd1024;
+  localparam logic [7:0] DefReplayLimit = 8'd8;
+  localparam logic [15:0] DefNakTimer = 16'd256;
   localparam logic [6:0] DefDetN = 7'd64;
   localparam logic [1:0] DefStreamShare = 2'd2;
   localparam logic [3:0] DefWeight = 4'd1;
@@ -79,7 +92,7 @@ module ag_regs
   // COUNTERS
   localparam int unsigned CntW = 32;
   localparam int unsigned MarkerCntW = 16;
-  localparam int unsigned IncW = 4;
+  localparam int unsigned IncW = 6;
   localparam int unsigned NumCnt = 7;
   localparam int unsigned CntCrc = 0;
   localparam int unsigned CntRetrain = 1;
@@ -88,6 +101,11 @@ module ag_regs
   localparam int unsigned CntAborted = 4;
   localparam int unsigned CntCohLost = 5;
   localparam int unsigned CntSbDrop = 6;
+  localparam int unsigned NumReplayCnt = 4;
+  localparam int unsigned RcNak = 0;
+  localparam int unsigned RcReplay = 1;
+  localparam int unsigned RcTimeout = 2;
+  localparam int unsigned RcRetrain = 3;
 
   // REGISTER LAYOUTS
   typedef struct packed {
@@ -187,6 +205,8 @@ module ag_regs
   logic        [          19:0]                 backoff_q;
   logic        [           3:0]                 cold_after_q;
   logic        [          15:0]                 replay_timeout_q;
+  logic        [           7:0]                 replay_limit_q;
+  logic        [          15:0]                 nak_timer_q;
   logic        [           6:0]                 det_n_q;
   logic        [           1:0]                 stream_share_q;
   logic        [NumClasses-1:0][           3:0] weight_q;
@@ -213,6 +233,9 @@ module ag_regs
   logic        [    NumCnt-1:0]                 cnt_clear;
   logic        [  NumLanes-1:0][MarkerCntW-1:0] marker_cnt_q;
   logic        [  NumLanes-1:0]                 marker_clear;
+  logic [NumReplayCnt-1:0][CntW-1:0] replay_cnt_q;
+  logic [NumReplayCnt-1:0]           replay_event;
+  logic [NumReplayCnt-1:0]           replay_clear;
 
   // SIDEBAND
   logic                                         mbox_send;
@@ -306,16 +329,18 @@ module ag_regs
       RegTrainTimeout:  rd_data = 32'(train_timeout_q);
       RegBackoff:       rd_data = 32'(backoff_q);
       RegColdAfter:     rd_data = 32'(cold_after_q);
-      RegReplayTimeout: rd_data = 32'(replay_timeout_q);
+      RegReplayTimeout: rd_data = {8'd0, replay_limit_q, replay_timeout_q};
+      RegNakTimer:      rd_data = 32'(nak_timer_q);
       RegWeight0:       rd_data = 32'(weight_q[7:0]);
       RegWeight1:       rd_data = 32'(weight_q[8]);
       RegPool:          rd_data = {16'd0, adv_q.pool, pool_q};
       RegCntCrc:        rd_data = cnt_q[CntCrc];
       RegCntRetrain:    rd_data = cnt_q[CntRetrain];
       RegCntTrainFail:  rd_data = cnt_q[CntTrainFail];
-      RegCntNak:        rd_data = '0;
-      RegCntReplay:     rd_data = '0;
-      RegCntTimeout:    rd_data = '0;
+      RegCntNak:        rd_data = replay_cnt_q[RcNak];
+      RegCntReplay:     rd_data = replay_cnt_q[RcReplay];
+      RegCntTimeout:    rd_data = replay_cnt_q[RcTimeout];
+      RegCntReplayRetrain: rd_data = replay_cnt_q[RcRetrain];
       RegCntLate:       rd_data = '0;
       RegCntDropped:    rd_data = cnt_q[CntDropped];
       RegCntAborted:    rd_data = cnt_q[CntAborted];
@@ -404,6 +429,8 @@ module ag_regs
       backoff_q <= DefBackoff;
       cold_after_q <= DefColdAfter;
       replay_timeout_q <= DefReplayTimeout;
+      replay_limit_q <= DefReplayLimit;
+      nak_timer_q <= DefNakTimer;
       det_n_q <= DefDetN;
       stream_share_q <= DefStreamShare;
       weight_q <= '{default: DefWeight};
@@ -428,8 +455,11 @@ module ag_regs
           RegTrainTimeout: train_timeout_q <= merge(32'(train_timeout_q), pwdata_i, wr_mask) [19:0];
           RegBackoff: backoff_q <= merge(32'(backoff_q), pwdata_i, wr_mask) [19:0];
           RegColdAfter: cold_after_q <= merge(32'(cold_after_q), pwdata_i, wr_mask) [3:0];
-          RegReplayTimeout:
-          replay_timeout_q <= merge(32'(replay_timeout_q), pwdata_i, wr_mask) [15:0];
+          RegReplayTimeout: begin
+            {replay_limit_q, replay_timeout_q} <=
+                merge({8'd0, replay_limit_q, replay_timeout_q}, pwdata_i, wr_mask) [23:0];
+          end
+          RegNakTimer: nak_timer_q <= merge(32'(nak_timer_q), pwdata_i, wr_mask) [15:0];
           RegDetN: det_n_q <= merge(32'(det_n_q), pwdata_i, wr_mask) [6:0];
           RegStreamShare: stream_share_q <= merge(32'(stream_share_q), pwdata_i, wr_mask) [1:0];
           RegWeight0: weight_q[7:0] <= weight_word_t'(merge(32'(weight_q[7:0]), pwdata_i, wr_mask));
@@ -506,9 +536,9 @@ module ag_regs
     cnt_inc[CntCrc]         = IncW'(rx_crc_err_i);
     cnt_inc[CntRetrain]     = IncW'(status_i.retrain);
     cnt_inc[CntTrainFail]   = IncW'(status_i.train_fail);
-    cnt_inc[CntDropped]     = IncW'(stream_drop_i);
+    cnt_inc[CntDropped]     = IncW'(stream_drop_i) + IncW'(replay_drop_stream_i);
     cnt_inc[CntAborted]     = IncW'(stream_abort_i);
-    cnt_inc[CntCohLost]     = coh_lost_i;
+    cnt_inc[CntCohLost]     = IncW'(coh_lost_i) + IncW'(replay_drop_coh_i);
     cnt_inc[CntSbDrop]      = IncW'(sb_drop);
 
     cnt_clear               = '0;
@@ -550,15 +580,34 @@ module ag_regs
     end
   end
 
+  // REPLAY COUNTERS
+  assign replay_event = {replay_retrain_i, replay_cnt_timeout_i, replay_cnt_replay_i, replay_cnt_nak_i};
+  assign replay_clear = {wr_en && paddr_i == RegCntReplayRetrain, wr_en && paddr_i == RegCntTimeout,
+                         wr_en && paddr_i == RegCntReplay, wr_en && paddr_i == RegCntNak};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_cnt_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumReplayCnt; i++) begin
+        replay_cnt_q[i] <= sat_add(replay_clear[i] ? '0 : replay_cnt_q[i], IncW'(replay_event[i]));
+      end
+    end
+  end
+
+  assign replay_timeout_o = replay_timeout_q;
+  assign replay_limit_o   = replay_limit_q;
+  assign nak_timer_o      = nak_timer_q;
+
   // ERROR STATUS, INTERRUPTS AND MAILBOX
   always_comb begin
     err_set                = '0;
     err_set.train_fail     = status_i.train_fail;
     err_set.rxbuf_overflow = rxbuf_overflow_i;
     err_set.sb_drop        = sb_drop;
-    err_set.stream_drop    = stream_drop_i != '0;
+    err_set.stream_drop    = (stream_drop_i != '0) || (replay_drop_stream_i != '0);
     err_set.stream_abort   = stream_abort_i;
-    err_set.coh_lost       = coh_lost_i != '0;
+    err_set.coh_lost       = (coh_lost_i != '0) || (replay_drop_coh_i != '0);
 
     int_set                = '0;
     int_set.link_up        = status_i.up && !up_q;

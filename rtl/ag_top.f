@@ -26,6 +26,8 @@ rtl/ag_flit_pack.sv
 rtl/ag_flit_send.sv
 rtl/ag_flit_recv.sv
 rtl/ag_flit_extract.sv
+rtl/ag_replay_rx.sv
+rtl/ag_replay.sv
 rtl/ag_flit.sv
 rtl/ag_rxbuf.sv
 rtl/ag_credit_tx.sv

@@ -256,14 +256,24 @@ module ag_top
   logic                                            rx_up_flag;
   logic             [      SeqW-1:0]               rx_expected_seq;
 
-  // Nak words and the peer's expected sequence belong to the replay unit, which is not yet in
-  // the build, so they are left unread and no nak word is requested.
-  // verilator lint_off UNUSEDSIGNAL
   logic                                            tx_nak_sent;
   logic                                            rx_nak_valid;
   logic             [      SeqW-1:0]               rx_nak_seq;
   logic             [      SeqW-1:0]               peer_expected_seq;
-  // verilator lint_on UNUSEDSIGNAL
+
+  // REPLAY
+  logic                                            tx_nak_req;
+  logic                                            tx_nak_cancel;
+  logic             [      SeqW-1:0]               tx_nak_seq;
+  logic             [          15:0]               replay_timeout;
+  logic             [           7:0]               replay_limit;
+  logic             [          15:0]               nak_timer;
+  logic                                            replay_retrain;
+  logic                                            replay_cnt_nak;
+  logic                                            replay_cnt_replay;
+  logic                                            replay_cnt_timeout;
+  logic             [           2:0]               replay_drop_stream;
+  logic             [           4:0]               replay_drop_coh;
 
   // ARBITER
   logic                                            pick_valid;
@@ -334,6 +344,15 @@ module ag_top
       .stream_drop_i      (stream_drop),
       .stream_abort_i     (stream_abort),
       .coh_lost_i         (coh_lost),
+      .replay_timeout_o   (replay_timeout),
+      .replay_limit_o     (replay_limit),
+      .nak_timer_o        (nak_timer),
+      .replay_cnt_nak_i   (replay_cnt_nak),
+      .replay_cnt_replay_i(replay_cnt_replay),
+      .replay_cnt_timeout_i(replay_cnt_timeout),
+      .replay_retrain_i   (replay_retrain),
+      .replay_drop_stream_i(replay_drop_stream),
+      .replay_drop_coh_i  (replay_drop_coh),
       .time_i             (time_o)
   );
 
@@ -374,6 +393,7 @@ module ag_top
       .rx_crc_err_i       (rx_crc_err),
       .rx_up_flag_i       (rx_up_flag),
       .rx_expected_seq_i  (rx_expected_seq),
+      .replay_retrain_i   (replay_retrain),
       .peer_expected_seq_o(peer_expected_seq)
   );
 
@@ -396,8 +416,9 @@ module ag_top
       .tx_beat_ready_o   (tx_beat_ready),
       .tx_marker_notice_o(tx_marker_notice),
       .tx_flit_launch_o  (tx_flit_launch),
-      .tx_nak_req_i      (1'b0),
-      .tx_nak_seq_i      ('0),
+      .tx_nak_req_i      (tx_nak_req),
+      .tx_nak_cancel_i   (tx_nak_cancel),
+      .tx_nak_seq_i      (tx_nak_seq),
       .tx_nak_hold_i     (tx_nak_hold),
       .tx_nak_sent_o     (tx_nak_sent),
       .rx_beat_o         (rx_beat),
@@ -422,6 +443,11 @@ module ag_top
       .link_up_i         (link_up),
       .cold_start_i      (cold_start),
       .width_i           (width),
+      .peer_expected_seq_i(peer_expected_seq),
+      .rtt_i             (train_status.rtt),
+      .replay_timeout_i  (replay_timeout),
+      .replay_limit_i    (replay_limit),
+      .nak_timer_i       (nak_timer),
       .pick_valid_i      (pick_valid),
       .pick_msg_i        (pick_msg),
       .pick_ready_o      (pick_ready),
@@ -443,6 +469,12 @@ module ag_top
       .tx_marker_notice_i(tx_marker_notice),
       .tx_flit_launch_i  (tx_flit_launch),
       .tx_nak_hold_o     (tx_nak_hold),
+      .tx_nak_req_o      (tx_nak_req),
+      .tx_nak_cancel_o   (tx_nak_cancel),
+      .tx_nak_seq_o      (tx_nak_seq),
+      .tx_nak_sent_i     (tx_nak_sent),
+      .rx_nak_valid_i    (rx_nak_valid),
+      .rx_nak_seq_i      (rx_nak_seq),
       .rx_beat_i         (rx_beat),
       .rx_beat_valid_i   (rx_beat_valid),
       .rx_beat_sof_i     (rx_beat_sof),
@@ -456,7 +488,13 @@ module ag_top
       .rx_link_o         (rx_link),
       .rx_crc_err_o      (rx_crc_err),
       .rx_up_flag_o      (rx_up_flag),
-      .rx_expected_seq_o (rx_expected_seq)
+      .rx_expected_seq_o (rx_expected_seq),
+      .replay_retrain_o  (replay_retrain),
+      .cnt_nak_o         (replay_cnt_nak),
+      .cnt_replay_o      (replay_cnt_replay),
+      .cnt_timeout_o     (replay_cnt_timeout),
+      .drop_stream_o     (replay_drop_stream),
+      .drop_coh_o        (replay_drop_coh)
   );
 
   ag_arb u_arb (

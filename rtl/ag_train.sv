@@ -46,6 +46,7 @@ module ag_train
     input logic rx_crc_err_i,
     input logic rx_up_flag_i,  // good flit with the up flag
     input logic [SeqW-1:0] rx_expected_seq_i,
+    input logic replay_retrain_i,  // the same flit was replayed too often
     output logic [SeqW-1:0] peer_expected_seq_o
 );
 
@@ -315,7 +316,7 @@ module ag_train
       LS_RESET, LS_DISABLED: enter_request = 1'b1;
       LS_BACKOFF: enter_request = cfg_i.retrain_req || timer_q >= cfg_i.backoff;
       LS_UP: begin
-        if (cfg_i.retrain_req || error_retrain) begin
+        if (cfg_i.retrain_req || error_retrain || replay_retrain_i) begin
           enter_request = 1'b1;
           self_retrain  = 1'b1;
           retrain_start = 1'b1;

@@ -236,11 +236,13 @@ module ag_tb_mon
           if (head[3:0] == CLS_LINK && op != LINK_CREDIT)
             mon_error($sformatf("flit %0d: link operation %0d in a payload flit", flits, op));
         end
-        if (seq_valid && hdr.seq != next_seq && !session_nak)
+        if (seq_valid && !seq_fits(hdr.seq))
           mon_error($sformatf("flit %0d: payload sequence %0d, expected %0d", flits, hdr.seq, next_seq));
         if (first_seq < 0) first_seq = int'(hdr.seq);
+        // a resent flit does not move the highest sequence sent
+        if (!seq_valid || SeqW'(next_seq - hdr.seq) == '0 || SeqW'(next_seq - hdr.seq) > SeqW'(ReplayWindow))
+          next_seq = hdr.seq + 1'b1;
         seq_valid = 1;
-        next_seq = hdr.seq + 1'b1;
         msgs_per_flit[msgs]++;
         if (msgs > max_msgs) max_msgs = msgs;
         if (msgs > msg_cap())
@@ -256,7 +258,7 @@ module ag_tb_mon
       FLIT_IDLE: begin
         full_run = 0;
         if (msgs != 0) mon_error($sformatf("flit %0d: idle flit with %0d messages", flits, msgs));
-        if (seq_valid && hdr.seq != next_seq && !session_nak)
+        if (seq_valid && !seq_fits(hdr.seq))
           mon_error($sformatf("flit %0d: idle flit sequence %0d, next payload %0d", flits, hdr.seq, next_seq));
       end
       FLIT_CONTROL: begin
@@ -266,12 +268,20 @@ module ag_tb_mon
         if (msgs != 1 || map.slot[0] != SLOT_HEAD || head[3:0] != CLS_LINK || op == LINK_CREDIT || op > 8'd4)
           mon_error($sformatf("flit %0d: control flit with %0d messages, head %02h, operation %0d", flits,
                               msgs, head, op));
-        if (seq_valid && hdr.seq != next_seq && !session_nak)
+        if (seq_valid && !seq_fits(hdr.seq))
           mon_error($sformatf("flit %0d: control flit sequence %0d, next payload %0d", flits, hdr.seq,
                               next_seq));
       end
       default: ;
     endcase
+  endfunction
+
+  // A replay sends sequences up to the window behind the highest one sent, and a flit lost on the wire after a
+  // nak word moves it on.
+  localparam int unsigned ReplayWindow = 32;
+
+  function automatic bit seq_fits(input logic [SeqW-1:0] seq);
+    return (seq == next_seq) || (SeqW'(next_seq - seq) <= SeqW'(ReplayWindow)) || session_nak;
   endfunction
 
   // LANE DECODE

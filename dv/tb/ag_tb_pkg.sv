@@ -318,17 +318,9 @@ package ag_tb_pkg;
       drop_accepts[die] = 0;
     endfunction
 
-    // a warm retrain loses the payload flits in flight until replay exists
+    // Replay resends the payload flits in flight at a warm retrain, so nothing may be lost there.
     function void warm_retrain(input longint unsigned now);
       last_reset_at = now;
-      foreach (queue[q]) foreach (queue[q][k]) begin
-        queue[q][k].droppable = 1;
-        queue[q][k].warm = 1;
-      end
-      for (int d = 0; d < NumDirs; d++) begin
-        drop_accepts[d] = 1;
-        drop_warm[d] = 1;
-      end
     endfunction
 
     // status of a die seen not up after the last reset: it accepts again only after its cold link-up

@@ -106,6 +106,7 @@ module ag_lane_tb;
       .tx_marker_notice_o(tx_marker_notice_a),
       .tx_flit_launch_o  (tx_flit_launch_a),
       .tx_nak_req_i      (tx_nak_req_a),
+      .tx_nak_cancel_i   (1'b0),
       .tx_nak_seq_i      (tx_nak_seq_a),
       .tx_nak_hold_i     (tx_nak_hold_a),
       .tx_nak_sent_o     (tx_nak_sent_a),
@@ -142,6 +143,7 @@ module ag_lane_tb;
       .tx_marker_notice_o(tx_marker_notice_b),
       .tx_flit_launch_o  (tx_flit_launch_b),
       .tx_nak_req_i      (1'b0),
+      .tx_nak_cancel_i   (1'b0),
       .tx_nak_seq_i      ('0),
       .tx_nak_hold_i     (1'b0),
       .tx_nak_sent_o     (tx_nak_sent_b),
@@ -345,7 +347,8 @@ module ag_lane_tb;
   endtask
 
   // NAK REQUESTS AND HOLD
-  // A request is a one-cycle pulse, and no new one is made until the last has been sent.
+  // A request is a one-cycle pulse, and no new one is made until the last has been sent. The sequence is held
+  // until then, because the lane takes it when it plans the word.
   logic [SeqW-1:0] nak_wire_seq[$];  // requested, not yet on the wire
   longint unsigned nak_wire_req[$];
   logic [SeqW-1:0] nak_rx_seq[$];  // on the wire, not yet reported by the receiver

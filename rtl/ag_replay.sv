@@ -1,0 +1,417 @@
+// Go-back-N replay: sequence numbers, replay buffer, ack and nak handling and the receive sequence.
+module ag_replay
+  import ag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // LINK STATE AND CONFIGURATION
+    input logic            up_flag_i,
+    input logic            link_up_i,
+    input logic            cold_start_i,
+    input logic [SeqW-1:0] peer_expected_seq_i,
+    input logic [    15:0] rtt_i,
+    input logic [    15:0] replay_timeout_i,
+    input logic [     7:0] replay_limit_i,
+    input logic [    15:0] nak_timer_i,
+
+    // SEND PATH
+    output logic [ SeqW-1:0] tx_next_seq_o,
+    output logic [ SeqW-1:0] tx_idle_seq_o,
+    output logic             tx_new_ok_o,
+    input  logic             tx_new_take_i,
+    input  logic [      1:0] tx_new_stream_i,
+    input  logic [      3:0] tx_new_coh_i,
+    input  logic             store_valid_i,
+    input  logic [      1:0] store_beat_i,
+    input  logic [BeatW-1:0] store_data_i,
+    output logic             replay_valid_o,
+    output logic [FlitW-1:0] replay_flit_o,
+    input  logic             replay_take_i,
+    output ack_kind_e        ack_kind_o,
+    output logic [ SeqW-1:0] ack_seq_o,
+
+    // DEFRAMER
+    output logic      [SeqW-1:0] rx_expected_seq_o,
+    input  logic                 rx_hdr_valid_i,
+    input  flit_hdr_t            rx_hdr_i,
+
+    // LANES
+    input  logic            rx_nak_valid_i,
+    input  logic [SeqW-1:0] rx_nak_seq_i,
+    output logic            tx_nak_req_o,
+    output logic            tx_nak_cancel_o,
+    output logic [SeqW-1:0] tx_nak_seq_o,
+    input  logic            tx_nak_sent_i,
+
+    // EVENTS
+    output logic       retrain_o,
+    output logic       cnt_nak_o,
+    output logic       cnt_replay_o,
+    output logic       cnt_timeout_o,
+    output logic [1:0] drop_stream_o,
+    output logic [3:0] drop_coh_o
+);
+
+  `include "ag_assert.svh"
+
+  localparam int unsigned Window = 32;
+  localparam int unsigned SlotIdxW = 5;  // replay buffer slot, low bits of the sequence
+  localparam int unsigned RamAw = SlotIdxW + 2;
+  localparam int unsigned GuardW = 17;
+
+  // SIGNALS
+  logic up_flag_q;
+  logic link_event;
+
+  logic ev_link_q;  // IN stage, one register per source
+  logic [SeqW-1:0] ev_link_seq_q;
+  logic ev_nak_q;
+  logic [SeqW-1:0] ev_nak_seq_q;
+  logic ev_hdr_q;
+  logic ev_hdr_nak_q;
+  logic [SeqW-1:0] ev_hdr_seq_q;
+
+  logic [SeqW-1:0] next_q;  // N
+  logic [SeqW-1:0] oldest_q;  // O
+  logic [SeqW-1:0] send_q;  // next flit to send
+  logic [SeqW-1:0] from_q;  // sequence of the last restart
+  logic [GuardW-1:0] guard_q;  // cycles left in which a nak for from_q is ignored
+  logic [15:0] timer_q;
+  logic [7:0] restarts_q;
+
+  logic expire;
+  logic k_valid;
+  logic [SeqW-1:0] k_seq;
+  logic k_restart_req;
+  logic k_guarded;
+  logic k_timeout;
+  logic [SeqW-1:0] span;
+  logic [SeqW-1:0] k_dist;
+  logic k_in_window;
+  logic retire;
+  logic restart;
+  logic replaying;
+  logic take;
+  logic [SeqW-1:0] send_base;
+  logic ack_beyond;
+  logic jump;
+  logic over_limit;
+
+  logic restart_q;
+  logic timeout_q;
+  logic retrain_q;
+
+  // RECEIVE SIDE
+  ag_replay_rx u_rx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .up_flag_i     (up_flag_i),
+      .cold_start_i  (cold_start_i),
+      .nak_timer_i   (nak_timer_i),
+      .hdr_valid_i   (rx_hdr_valid_i),
+      .hdr_i         (rx_hdr_i),
+      .expected_seq_o(rx_expected_seq_o),
+      .ack_kind_o    (ack_kind_o),
+      .ack_seq_o     (ack_seq_o),
+      .nak_req_o     (tx_nak_req_o),
+      .nak_cancel_o  (tx_nak_cancel_o),
+      .nak_seq_o     (tx_nak_seq_o),
+      .nak_sent_i    (tx_nak_sent_i),
+      .cnt_nak_o     (cnt_nak_o)
+  );
+
+  // IN STAGE
+  // The peer's expected sequence from its link-up message acts as an ack and a restart when the up flag rises.
+  assign link_event = up_flag_i && !up_flag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_flag_q     <= 1'b0;
+      ev_link_q     <= 1'b0;
+      ev_link_seq_q <= '0;
+      ev_nak_q      <= 1'b0;
+      ev_nak_seq_q  <= '0;
+      ev_hdr_q      <= 1'b0;
+      ev_hdr_nak_q  <= 1'b0;
+      ev_hdr_seq_q  <= '0;
+    end else begin
+      up_flag_q     <= up_flag_i;
+      ev_link_q     <= link_event && !cold_start_i;
+      ev_link_seq_q <= peer_expected_seq_i;
+      ev_nak_q      <= rx_nak_valid_i && up_flag_i && !cold_start_i;
+      ev_nak_seq_q  <= rx_nak_seq_i;
+      ev_hdr_q      <= rx_hdr_valid_i && (rx_hdr_i.ack_kind != ACK_NONE) && !cold_start_i;
+      ev_hdr_nak_q  <= (rx_hdr_i.ack_kind == ACK_NAK);
+      ev_hdr_seq_q  <= rx_hdr_i.ack_seq;
+    end
+  end
+
+  // K STAGE
+  // One event a cycle, in the order link-up, nak word, timeout, header. A header that meets another event is
+  // dropped, which is safe because the next header repeats the cumulative ack.
+  assign span   = next_q - oldest_q;
+  assign expire = link_up_i && (span != '0) && (timer_q >= replay_timeout_i);
+
+  always_comb begin
+    k_valid       = 1'b1;
+    k_seq         = ev_hdr_seq_q;
+    k_restart_req = 1'b0;
+    k_guarded     = 1'b0;
+    k_timeout     = 1'b0;
+    if (ev_link_q) begin
+      k_seq         = ev_link_seq_q;
+      k_restart_req = 1'b1;
+    end else if (ev_nak_q) begin
+      k_seq         = ev_nak_seq_q;
+      k_restart_req = 1'b1;
+      k_guarded     = 1'b1;
+    end else if (expire) begin
+      k_seq         = oldest_q;
+      k_restart_req = 1'b1;
+      k_timeout     = 1'b1;
+    end else if (ev_hdr_q) begin
+      k_restart_req = ev_hdr_nak_q;
+      k_guarded     = 1'b1;
+    end else begin
+      k_valid = 1'b0;
+    end
+  end
+
+  // Stale sequences (1 to 32 behind O) and those outside the window fail the window test and change nothing.
+  assign k_dist      = k_seq - oldest_q;
+  assign k_in_window = k_valid && (k_dist <= span) && !cold_start_i;
+  assign retire      = k_in_window && (k_dist != '0);
+  assign restart     = k_in_window && k_restart_req && (k_seq != next_q) &&
+                       !(k_guarded && (guard_q != '0) && (from_q == k_seq));
+
+  // SEND POINTER
+  // One writer: a restart, else an ack that passes the next flit to send, else the take increment.
+  assign replaying  = (send_q != next_q);
+  assign take       = replay_take_i || tx_new_take_i;
+  assign send_base  = send_q + SeqW'(take);
+  assign ack_beyond = retire && (k_dist > SeqW'(send_base - oldest_q));
+  assign jump       = restart || ack_beyond;
+  assign over_limit = restart && (replay_limit_i != '0) && (restarts_q >= replay_limit_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q     <= '0;
+      oldest_q   <= '0;
+      send_q     <= '0;
+      from_q     <= '0;
+      guard_q    <= '0;
+      timer_q    <= '0;
+      restarts_q <= '0;
+      restart_q  <= 1'b0;
+      timeout_q  <= 1'b0;
+      retrain_q  <= 1'b0;
+    end else if (cold_start_i) begin
+      next_q     <= '0;
+      oldest_q   <= '0;
+      send_q     <= '0;
+      from_q     <= '0;
+      guard_q    <= '0;
+      timer_q    <= '0;
+      restarts_q <= '0;
+      restart_q  <= 1'b0;
+      timeout_q  <= 1'b0;
+      retrain_q  <= 1'b0;
+    end else begin
+      if (tx_new_take_i) begin
+        next_q <= next_q + 1'b1;
+      end
+      if (retire) begin
+        oldest_q <= k_seq;
+      end
+
+      if (restart) begin
+        send_q <= k_seq;
+      end else if (ack_beyond) begin
+        send_q <= k_seq;
+      end else begin
+        send_q <= send_base;
+      end
+
+      if (restart) begin
+        from_q  <= k_seq;
+        guard_q <= {rtt_i, 1'b0};
+      end else if (guard_q != '0) begin
+        guard_q <= guard_q - 1'b1;
+      end
+
+      if (retire || restart || (span == '0)) begin
+        timer_q <= '0;
+      end else if (link_up_i && (timer_q != '1)) begin
+        timer_q <= timer_q + 1'b1;
+      end
+
+      if (retire || over_limit) begin
+        restarts_q <= '0;
+      end else if (restart && (restarts_q != '1)) begin
+        restarts_q <= restarts_q + 1'b1;
+      end
+
+      restart_q <= restart;
+      timeout_q <= restart && k_timeout;
+      retrain_q <= over_limit && link_up_i;
+    end
+  end
+
+  assign tx_next_seq_o = next_q;
+  assign tx_idle_seq_o = send_q;
+  assign cnt_replay_o  = restart_q;
+  assign cnt_timeout_o = timeout_q;
+  assign retrain_o     = retrain_q;
+
+  // REPLAY BUFFER AND FETCH
+  // A store of a numbered flit always completes and takes the port. The fetch of a resent flit waits for it.
+  logic [SlotIdxW-1:0] store_seq_q;
+  logic [1:0] store_next_q;
+  logic [1:0] fetch_beat_q;
+  logic fetch_done_q;  // all four reads issued
+  logic staged_q;
+  logic issue;
+  logic rd_valid_q;
+  logic [1:0] rd_beat_q;
+  logic ram_en;
+  logic [RamAw-1:0] ram_addr;
+  logic [BeatW-1:0] ram_rdata;
+  logic [FlitBeats-1:0][BeatW-1:0] stage_q;
+
+  assign issue = replaying && !staged_q && !fetch_done_q && !store_valid_i && !jump && !cold_start_i;
+  assign ram_en = store_valid_i || issue;
+  assign ram_addr = store_valid_i ? {store_seq_q, store_beat_i} :
+                                    {send_q[SlotIdxW-1:0], fetch_beat_q};
+
+  ag_ram_1p #(
+      .Depth(FlitBeats * Window),
+      .Width(BeatW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (store_valid_i),
+      .addr_i (ram_addr),
+      .wdata_i(store_data_i),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_seq_q  <= '0;
+      store_next_q <= '0;
+      fetch_beat_q <= '0;
+      fetch_done_q <= 1'b0;
+      staged_q     <= 1'b0;
+      rd_valid_q   <= 1'b0;
+      rd_beat_q    <= '0;
+    end else begin
+      if (tx_new_take_i) begin
+        store_seq_q <= next_q[SlotIdxW-1:0];
+      end
+      if (store_valid_i) begin
+        store_next_q <= store_beat_i + 2'd1;
+      end
+
+      rd_valid_q <= issue;
+      rd_beat_q  <= fetch_beat_q;
+
+      if (jump || cold_start_i || replay_take_i) begin
+        fetch_beat_q <= '0;
+        fetch_done_q <= 1'b0;
+        staged_q     <= 1'b0;
+        rd_valid_q   <= 1'b0;
+      end else begin
+        if (issue) begin
+          fetch_beat_q <= fetch_beat_q + 2'd1;
+          fetch_done_q <= (fetch_beat_q == 2'd3);
+        end
+        if (rd_valid_q && (rd_beat_q == 2'd3)) begin
+          staged_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      stage_q[rd_beat_q] <= ram_rdata;
+    end
+  end
+
+  assign replay_valid_o = staged_q;
+  assign replay_flit_o  = stage_q;
+
+  // MESSAGE COUNTS OF STORED FLITS
+  // A cold start walks the unacked flits one per cycle and reports what they held, so the drop counters need
+  // no adder over the window. New flits wait until the walk has read every count.
+  logic [Window-1:0][1:0] stream_count_q;
+  logic [Window-1:0][3:0] coh_count_q;
+  logic walk_q;
+  logic [SeqW-1:0] walk_ptr_q;
+  logic [SeqW-1:0] walk_end_q;
+  logic [1:0] drop_stream_q;
+  logic [3:0] drop_coh_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tx_new_take_i) begin
+      stream_count_q[next_q[SlotIdxW-1:0]] <= tx_new_stream_i;
+      coh_count_q[next_q[SlotIdxW-1:0]]    <= tx_new_coh_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q        <= 1'b0;
+      walk_ptr_q    <= '0;
+      walk_end_q    <= '0;
+      drop_stream_q <= '0;
+      drop_coh_q    <= '0;
+    end else begin
+      drop_stream_q <= '0;
+      drop_coh_q    <= '0;
+      if (cold_start_i) begin
+        walk_q     <= (next_q != oldest_q);
+        walk_ptr_q <= oldest_q;
+        walk_end_q <= next_q;
+      end else if (walk_q) begin
+        drop_stream_q <= stream_count_q[walk_ptr_q[SlotIdxW-1:0]];
+        drop_coh_q    <= coh_count_q[walk_ptr_q[SlotIdxW-1:0]];
+        walk_ptr_q    <= walk_ptr_q + 1'b1;
+        walk_q        <= (walk_ptr_q + 1'b1 != walk_end_q);
+      end
+    end
+  end
+
+  assign drop_stream_o = drop_stream_q;
+  assign drop_coh_o    = drop_coh_q;
+
+  assign tx_new_ok_o   = !replaying && (span < SeqW'(Window)) && !walk_q;
+
+  // ASSERTIONS
+  `AG_ASSERT(WindowBound, span <= SeqW'(Window))
+  `AG_ASSERT(SendInWindow, SeqW'(send_q - oldest_q) <= span)
+  `AG_ASSERT(NewOnlyWhenAllowed, tx_new_take_i |-> tx_new_ok_o)
+  `AG_ASSERT(ReplayTakeStaged, replay_take_i |-> staged_q && replaying)
+  `AG_ASSERT(OneTake, !(replay_take_i && tx_new_take_i))
+  `AG_ASSERT(NoTakeAtCold, cold_start_i |-> !tx_new_take_i && !replay_take_i)
+  `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqW'(send_q - oldest_q) < span)
+  `AG_ASSERT(RamOnePort, !(store_valid_i && issue))
+  `AG_ASSERT(StoreInOrder, store_valid_i |-> store_beat_i == store_next_q)
+  `AG_ASSERT(StoreAfterTake, tx_new_take_i |=> store_valid_i && store_beat_i == 2'd0)
+  `AG_ASSERT(StoreRuns, store_valid_i && store_beat_i != 2'd3 |=> store_valid_i)
+  `AG_ASSERT(NoTakeWhileStoring, tx_new_take_i |-> !store_valid_i || store_beat_i == 2'd3)
+  `AG_ASSERT(PeerWithinWindow, k_valid && !k_in_window |->
+             (SeqW'(oldest_q - k_seq) >= 8'd1) && (SeqW'(oldest_q - k_seq) <= SeqW'(Window)) || cold_start_i)
+  `AG_ASSERT_KNOWN(ValidKnown, {replay_valid_o, tx_new_ok_o, retrain_o})
+  `AG_COVER(ReplayAcrossWrap, replay_take_i && (send_q == '1))
+  `AG_COVER(WindowFull, span == SeqW'(Window))
+  `AG_COVER(RestartWhileStoring, restart && store_valid_i)
+  `AG_COVER(AckPassesSend, ack_beyond && !restart)
+  `AG_COVER(GuardedNak, k_in_window && k_guarded && k_restart_req && (guard_q != '0) && (from_q == k_seq))
+  `AG_COVER(StaleAck, k_valid && !k_in_window)
+  `AG_COVER(HeaderDropped, ev_hdr_q && (ev_link_q || ev_nak_q || expire))
+  `AG_COVER(TimeoutRestart, restart && k_timeout)
+  `AG_COVER(DropWalk, walk_q)
+
+endmodule
