@@ -84,8 +84,13 @@ is not built yet, the row says which.
        beyond the round trip plus 8 cycles.
      - high
      - The nak goes out at once as a one-cycle nak word on all active lanes. The reported round trip is the
-       flit round trip at the current width.
-     - Nak word insertion and detection in the lane testbench. The replay start budget waits for replay.
+       flit round trip at the current width. The stamp hold of a control flit, which a nak word must wait
+       for, was cut to the cycles from the flit choice to its launch (6, 9 and 15 cycles at x16, x8 and
+       x4).
+     - Nak word insertion and detection in the lane testbench (``lane_nak``). ``replay_start_x16_short``,
+       ``replay_start_x16_long``, ``replay_start_x8_short``, ``replay_start_x8_long``,
+       ``replay_start_x4_short`` and ``replay_start_x4_long`` measure the nak decision to the first resent
+       word against ``RTT.rtt`` + 8.
    * - R10
      - Mixed traffic at x16 owes credits for several classes on most flits. A credit link message sent first
        cuts data beats per flit from three to two.
@@ -98,8 +103,10 @@ is not built yet, the row says which.
      - A cap of four messages per flit at every width leaves flits of one-slot messages 27% full at x8 and x4.
      - medium
      - The cap is the flit's cycle count at its packing width (4, 8 or 15). A flit replayed at a wider width
-       is followed by idle flits.
-     - One-slot message rate per width. The retrain from x4 to x16 during replay waits for replay.
+       is followed by idle flits until as many cycles have passed as it holds messages.
+     - One-slot message rate per width (``rate_x16``, ``rate_x8``, ``rate_x4``). ``replay_widen`` replays
+       flits of 15 one-slot messages packed at x4 at x16 after a retrain, with the reference model checking
+       every message.
    * - R12
      - N = 24 was claimed reachable on short wires from a no-load figure, but a 96 UI spread gives a
        three-word deskew wait on nearly every retrain.

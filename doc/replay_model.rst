@@ -139,9 +139,12 @@ the models or out of their counterexamples. Each rule whose removal breaks a mod
    arrives after the handshake. Flits without the flag are dropped unread and cause no nak.
 4. The sender ignores an ack or nak whose sequence is 1 to 32 behind ``oldest_q``. A nak word can pass
    the flit being serialized, whose ack fields count only after its CRC, so older acks arrive late.
-5. The nak word request to ``ag_lane`` is a level held while the receiver naks. It is dropped when the
-   expected flit arrives, and ``ag_lane`` samples the sequence in the cycle it inserts the word. A nak
-   word therefore never carries a sequence that the sender has not sent.
+5. A nak word request sets a pending flag in ``ag_lane`` (the model's ``nakword``). The receiver
+   withdraws it when the expected flit arrives, and ``ag_lane`` takes the sequence in the cycle it plans
+   the word. A nak word therefore never carries a sequence that the sender has not sent. The first
+   lane RTL kept the sequence of the newest request instead and could not withdraw it, so a word could
+   leave after the flit it named had arrived. It was changed to the model's rule (a one-cycle request
+   and a one-cycle withdrawal, the sequence read at planning), and the models were run again on it.
 6. A restart (nak or timeout) overrides the pointer increment of a pick in the same cycle.
 7. An ack beyond the replay pointer moves the pointer to the ack.
 8. Once P has numbered a new flit, its four RAM writes complete even if a retrain drops it from the
@@ -155,6 +158,18 @@ the models or out of their counterexamples. Each rule whose removal breaks a mod
     is registered in the same cycle as a nak word or an expiry. The pipeline model covers this case.
 12. A link-up message received while up, a sequence outside the window in a good flit, and an ack or nak
     outside rule 4 and the window are errors. The models show none is reachable.
+
+The RTL added these choices, which the models leave out:
+
+13. The link-up ack enters K ahead of the other events. A nak word cannot meet it, because the peer
+    stops naking at its own link-up.
+14. A repeated nak is ignored for two flit round trips (2 x ``RTT.rtt``) after the restart it repeats.
+    The naks the receiver puts in headers until the resent flit arrives come back up to about a round
+    trip plus two flit times after the restart, so one round trip would replay twice.
+15. The replay timer runs only while the link is up, and the replay limit counts restarts while the
+    oldest unacked flit stays the same.
+16. At a cold start the unacked flits are walked one per cycle to count their stream and coherence
+    messages, and no new flit is numbered until the walk ends.
 
 Link-up after a die reset
 -------------------------
@@ -281,6 +296,12 @@ included, on 8 threads of a shared machine (load average 5 to 15 during the run)
 same two models under heavier load took up to 144 s and 220 s for the same state counts, so the times
 are upper bounds for a quiet machine. State
 counts of the variant runs vary a little from run to run, because the threads race to the first error.
+
+After the nak request of ``ag_lane`` was changed to rule 5, ``make model`` was run again on the unchanged
+models with ``RUMUR="rumur --threads 2"``. Both full runs found no error with the same state counts, and
+every variant found its counterexample. At a load average of about 13 the full runs took 353 s and 330 s
+and the whole target 14.5 minutes. With two threads they run past the five-minute aim, which the runs on all
+threads above meet, so the models were not cut down.
 
 The full runs must also hit these coverage points, and an unhit point fails the run:
 

@@ -316,7 +316,11 @@ module ag_train
       LS_RESET, LS_DISABLED: enter_request = 1'b1;
       LS_BACKOFF: enter_request = cfg_i.retrain_req || timer_q >= cfg_i.backoff;
       LS_UP: begin
-        if (cfg_i.retrain_req || error_retrain || replay_retrain_i) begin
+        if (cfg_i.retrain_req || error_retrain) begin
+          enter_request = 1'b1;
+          self_retrain  = 1'b1;
+          retrain_start = 1'b1;
+        end else if (replay_retrain_i) begin
           enter_request = 1'b1;
           self_retrain  = 1'b1;
           retrain_start = 1'b1;

@@ -413,6 +413,7 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_link.svh"
   `include "tests/ag_tb_test_rate.svh"
   `include "tests/ag_tb_test_reset.svh"
+  `include "tests/ag_tb_test_replay_ber.svh"
 
   // replay
 
@@ -464,6 +465,8 @@ class ag_tb_tests;
       "retrain":         test_retrain();
       "sideband_loss":   test_sideband_loss();
       "linkup_loss":     test_linkup_loss();
+      "replay_ber_x16":  test_replay_ber(WIDTH_X16);
+      "replay_ber_x4":   test_replay_ber(WIDTH_X4);
 
       // replay
 

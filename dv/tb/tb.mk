@@ -31,6 +31,7 @@ TB_TESTS += reset_a:61 reset_b:62
 TB_TESTS += retrain:71
 TB_TESTS += sideband_loss:81
 TB_TESTS += linkup_loss:91
+TB_TESTS += replay_ber_x16:141 replay_ber_x4:142
 
 # replay
 

@@ -35,8 +35,8 @@ task automatic test_die_reset(input int unsigned die);
                       dropped[0], dropped[1], coh_lost[0], coh_lost[1], traffic_figures(), phy_figures());
 endtask
 
-// Warm retrain on register request. Payload flits in flight when the link drops are lost until replay
-// exists; everything else is delivered once and in order, and sequence numbers run on.
+// Warm retrain on register request. Every transfer is delivered once and in order, and the first payload
+// flit after the link-up is the oldest one the peer had not accepted, at most the replay window back.
 task automatic test_retrain();
   int unsigned sessions;
   logic [31:0] value;
@@ -54,9 +54,8 @@ task automatic test_retrain();
   reg_read(DieA, RegCntRetrain, value);
   if (value == 0) tb_error("retrain counter of die A is zero");
   if (u_mon_ab.sessions == sessions) tb_error("wire A>B: no new flit-mode start after the retrain");
-  // a flit cut at the exit may have taken the next sequence number with it
-  if (u_mon_ab.prev_next_seq >= 0 && u_mon_ab.first_seq != u_mon_ab.prev_next_seq &&
-      !(u_mon_ab.prev_exit_cut && u_mon_ab.first_seq == (u_mon_ab.prev_next_seq + 1) % 256))
+  if (u_mon_ab.prev_next_seq >= 0 && u_mon_ab.first_seq >= 0 &&
+      (u_mon_ab.prev_next_seq - u_mon_ab.first_seq + 256) % 256 > 32)
     tb_error($sformatf("wire A>B: first payload sequence %0d after a warm retrain, %0d was next before it%s",
                        u_mon_ab.first_seq, u_mon_ab.prev_next_seq,
                        u_mon_ab.prev_exit_cut ? " and one flit was cut" : ""));

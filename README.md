@@ -33,8 +33,12 @@ The C register header is `sw/ag_regs.h`.
   error counts per lane.
 - Flits: packing with the per-width message cap (4, 8, 15), both CRCs and the ack fields regenerated per
   send, control flits with exact launch stamps, idle flits, three receive flit buffers, CRC gate and one
-  message per cycle extraction. Payload flits carry sequence numbers. A flit that fails its CRC is counted
-  and dropped.
+  message per cycle extraction. A flit that fails its CRC is counted and dropped.
+- Replay: go-back-N with 8-bit sequence numbers and a 32-flit replay buffer in one-port RAM, cumulative acks
+  in every header, nak words and header naks, nak timer, replay timeout, stale-nak guard, pacing of flits
+  resent at a wider width, the replay limit retrain, and replay from the peer's expected sequence after a
+  warm retrain. At a cold link-up the messages of unacked flits are counted in `CNT_DROPPED` and
+  `CNT_COH_LOST`.
 - Classes and credits: reserved credits per class, the shared pool with caps and the bubble rule, header
   credit returns and credit link messages, weighted round robin, the 128-entry shared receive buffer with a
   linked list per class.
@@ -44,8 +48,8 @@ The C register header is `sw/ag_regs.h`.
   counters, interrupts, time snapshot and the sideband mailbox.
 - The time output counts cycles from reset.
 
-The AXI4 subordinate and manager ports hold every valid and ready output low and drive zero. Replay,
-deterministic latency and time sync are not built yet (see the known issues).
+The AXI4 subordinate and manager ports hold every valid and ready output low and drive zero. Deterministic
+latency and time sync are not built yet (see the known issues).
 
 ## Build and test
 
@@ -78,7 +82,7 @@ wire delay and lane faults.
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive buffer drain of 128 entries | none set | 135 cycles | `make test-unit` (rxbuf_fill) |
 | Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
-| Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
+| Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s (all threads); 353 s and 330 s with `--threads 2` at a load of 13 | `make model` |
 
 `make test-top` runs 23 tests: 21 pass and the 2 listed below fail. `make test-unit` runs 19 tests, which all
 pass. Synthesis and timing have not been run yet.
@@ -91,11 +95,10 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | --- | --- |
 | `rate_x4` fails (known failure in `make test-top`): 0.553 one-slot messages per cycle at x4 against 0.9375 in the rate table | At that seed's 33-cycle wire the credit loop is about 181 cycles, so the 104 credits that three classes can hold allow at most 0.58 per cycle. The full x4 rate needs a loop of at most 111 cycles or more receive entries, or credit returns of more than one class per header. Not decided yet. |
 | `coh_stall` fails (known failure in `make test-top`): with the far response port stalled, request and snoop fall from about 1,314 to 183 messages per 4,000 cycles | They keep moving, but the default cap (the whole pool, which one class at full rate on long wires needs) lets the stalled class hold 96 of 128 entries, so the others run on their 4 reserved credits. Reservations and caps are registers, and the trade-off is software's. The test asks for half of the earlier pace, which the specification does not set. |
-| Replay is not built | A flit that fails its CRC is dropped and its messages and credit return are lost. A warm retrain also loses the flits in flight, which the `retrain` test allows for until replay lands. The Murphi models of the replay protocol and pipeline are done (`make model`). |
+| Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. Replays are rare, so goodput is hardly affected. |
+| The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up. The hold was cut to the cycles from the flit choice to its launch and is covered by assertions in `ag_flit_send`. |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
-| Transfers lost in flight at a die reset are counted by neither die | `CNT_DROPPED` and `CNT_COH_LOST` count only what the sender's queues drop. |
-| The replay models read the nak request to `ag_lane` as a level sampled at insertion | `ag_lane` takes a one-cycle request and keeps the newest sequence. The two are reconciled when replay lands. |
