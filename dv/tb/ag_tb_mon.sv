@@ -519,8 +519,10 @@ module ag_tb_mon
         end
         replay_payload(hdr, msgs, head_slot);
         if (first_seq < 0) first_seq = int'(hdr.seq);
+        // a resent flit does not move the highest sequence sent
+        if (!seq_valid || SeqW'(next_seq - hdr.seq) == '0 || SeqW'(next_seq - hdr.seq) > SeqW'(ReplayWindow))
+          next_seq = hdr.seq + 1'b1;
         seq_valid = 1;
-        next_seq = hdr.seq + 1'b1;
         msgs_per_flit[msgs]++;
         if (msgs > max_msgs) max_msgs = msgs;
         if (msgs > msg_cap() && last_new)
