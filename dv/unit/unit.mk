@@ -13,8 +13,10 @@ UNIT_RXBUF_TESTS := rxbuf:random:1 rxbuf:random:7 rxbuf:fill:2 rxbuf:stall:3 rxb
   rxbuf:free_list:6 rxbuf:reset:8
 UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:15 lane:marker_err:16 lane:nak:17 \
   lane:relock:18 lane:reset:19 lane:marker_loss:20 lane:lock_restart:21
+UNIT_REPLAY_TESTS := replay:nak:201 replay:stale:202 replay:timeout:203 replay:window:204 replay:wrap:205 \
+  replay:receive:206 replay:outside:212 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 replay:random:211
 
-.PHONY: test-unit test-unit-rxbuf test-unit-lane
+.PHONY: test-unit test-unit-rxbuf test-unit-lane test-unit-replay
 
 $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv $(UNIT_SRC)
 	mkdir -p $(UNIT_BUILD)/rxbuf
@@ -23,6 +25,10 @@ $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv $(UNIT_SRC)
 $(UNIT_BUILD)/lane/Vag_lane_tb: dv/unit/lane/ag_lane_tb.sv $(UNIT_SRC)
 	mkdir -p $(UNIT_BUILD)/lane
 	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/lane --top-module ag_lane_tb -o Vag_lane_tb $<
+
+$(UNIT_BUILD)/replay/Vag_replay_tb: dv/unit/replay/ag_replay_tb.sv $(UNIT_SRC)
+	mkdir -p $(UNIT_BUILD)/replay
+	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/replay --top-module ag_replay_tb -o Vag_replay_tb $<
 
 # A run that ends without its own PASS line counts as failed, which covers a design assertion stopping the
 # simulation.
@@ -52,5 +58,8 @@ test-unit-rxbuf: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb
 test-unit-lane: $(UNIT_BUILD)/lane/Vag_lane_tb
 	$(call unit_run,$(UNIT_LANE_TESTS))
 
-test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb
-	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS))
+test-unit-replay: $(UNIT_BUILD)/replay/Vag_replay_tb
+	$(call unit_run,$(UNIT_REPLAY_TESTS))
+
+test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb $(UNIT_BUILD)/replay/Vag_replay_tb
+	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS))
