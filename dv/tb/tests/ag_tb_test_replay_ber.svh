@@ -5,12 +5,14 @@ task automatic test_replay_ber(input width_e max_width);
   logic [31:0] replays[NumDies];
   logic [31:0] crcs[NumDies];
   logic [31:0] timeouts[NumDies];
+  int unsigned ppm;
+  if (!$value$plusargs("ber_ppm=%d", ppm)) ppm = 100;
   bring_up(1'b0, 0, 1'b0, max_width);
   traffic(1, 1, 80, 70, 50, 0);
   repeat (500) @(posedge clk);
-  // about one flit in 150 gets a bit error at x16
+  // a few hundred corrupted flits in each direction
   for (int d = 0; d < NumDirs; d++)
-    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = 3;
+    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = ppm;
   repeat (12000) @(posedge clk);
   for (int d = 0; d < NumDirs; d++)
     for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = 0;
@@ -26,7 +28,8 @@ task automatic test_replay_ber(input width_e max_width);
   if (replays[0] == 0 || replays[1] == 0)
     tb_error($sformatf("replays A=%0d B=%0d after CRC errors A=%0d B=%0d", replays[0], replays[1], crcs[0], crcs[1]));
   health_check(0);
-  figures = $sformatf("crc A=%0d B=%0d nak A=%0d B=%0d replay A=%0d B=%0d timeout A=%0d B=%0d %s %s", crcs[0], crcs[1],
+  figures = $sformatf("bit_errors=%0d crc A=%0d B=%0d nak A=%0d B=%0d replay A=%0d B=%0d timeout A=%0d B=%0d %s %s",
+                      u_phy.bit_errors[0] + u_phy.bit_errors[1], crcs[0], crcs[1],
                       naks[0], naks[1], replays[0], replays[1], timeouts[0], timeouts[1], traffic_figures(),
                       wire_figures());
 endtask
