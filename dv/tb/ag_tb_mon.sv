@@ -193,7 +193,10 @@ module ag_tb_mon
   int unsigned replay_wraps;                   // replays that ran from sequence 255 to 0
   logic [SeqW-1:0] last_wrap_seq;
   bit last_new;                                // the last payload flit was new, not a replay
+  logic [31:0] cut_header;                     // header and words of the last flit cut at an exit
+  int unsigned cut_words;
   bit unseen_ok;                               // a flit numbered before the last exit may not have been seen
+  bit packed_before_exit;                      // the next new flits may have been packed at the old width
   seq_event_t start_log[$];                    // first words of the last good flits
   int unsigned start_kind[$];
   logic [SeqW-1:0] prev_nak_seq;
@@ -223,6 +226,9 @@ module ag_tb_mon
     last_wrap_seq = '0;
     last_new = 1;
     unseen_ok = 0;
+    packed_before_exit = 0;
+    cut_header = '0;
+    cut_words = 0;
     ack_seq_last = '0;
     ack_seen = 0;
     for (int i = 0; i < 16; i++) begin
@@ -248,6 +254,7 @@ module ag_tb_mon
   function automatic void replay_session();
     pace_valid = 0;
     unseen_ok = 1;
+    packed_before_exit = new_valid;
     if (epoch == tb_cold_epoch) return;
     epoch = tb_cold_epoch;
     new_valid = 0;
@@ -525,7 +532,9 @@ module ag_tb_mon
         seq_valid = 1;
         msgs_per_flit[msgs]++;
         if (msgs > max_msgs) max_msgs = msgs;
-        if (msgs > msg_cap() && last_new)
+        // flits packed before a width change come first after the link-up and may hold more
+        if (last_new && msgs <= msg_cap()) packed_before_exit = 0;
+        if (msgs > msg_cap() && last_new && !packed_before_exit)
           mon_error($sformatf("flit %0d: %0d messages at x%0d, cap %0d", flits, msgs, width, msg_cap()));
         if (msgs == msg_cap()) begin
           full_flits++;
@@ -573,6 +582,10 @@ module ag_tb_mon
     end
     // the header of a flit cut after its first word is known, and a numbered flit is resent later
     if (mode == MON_FLIT && flit_words != 0 && flit[19:18] == FLIT_PAYLOAD) replay_cut(flit[7:0]);
+    if (mode == MON_FLIT && flit_words != 0) begin
+      cut_header = flit[31:0];
+      cut_words = flit_words;
+    end
     bad_pending = 0;
     flit_words = 0;
     full_run = 0;

@@ -327,7 +327,8 @@ endtask
 
 // Credit returns of the coherence response class are lost in corrupted flits B to A and come back through
 // the replay. A stalled response port on B must then fill B's buffer to exactly the reservation plus the
-// cap of the class: a lost return leaves it short, and a doubled one overfills it.
+// cap of the class: a lost return leaves it short, and a doubled one overfills it. The CRC retrain trigger of
+// die A is off, so the returns come back through replayed flits and not through a link-up.
 task automatic test_replay_credit();
   logic [31:0] credit;
   logic [31:0] pool;
@@ -338,6 +339,7 @@ task automatic test_replay_credit();
   longint unsigned start;
   replay_counts_t counts[NumDies];
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  reg_write(DieA, RegCrcThresh, 32'h0000_1000);
   reg_read(DieB, RegCredit0 + 12'(4 * CLS_CRSP), credit);
   reg_read(DieB, RegPool, pool);
   expected = int'(credit[23:16]) + ((credit[31:24] < pool[15:8]) ? int'(credit[31:24]) : int'(pool[15:8]));
@@ -384,6 +386,9 @@ task automatic test_replay_credit();
   if (int'(status[23:16]) != expected)
     tb_error($sformatf("die B holds %0d entries behind its stalled response port, reservation plus cap is %0d",
                        status[23:16], expected));
+  if (counts[DieA].retrain != 0 || counts[DieB].retrain != 0)
+    tb_error($sformatf("retrains A=%0d B=%0d, the returns must come back through replay", counts[DieA].retrain,
+                       counts[DieB].retrain));
   if (u_mon_ba.credit_returns[CLS_CRSP] != u_mon_ab.msgs_new[CLS_CRSP])
     tb_error($sformatf("after the drain B returned %0d class 8 credits for %0d messages",
                        u_mon_ba.credit_returns[CLS_CRSP], u_mon_ab.msgs_new[CLS_CRSP]));
@@ -491,8 +496,10 @@ task automatic test_replay_idle();
 endtask
 
 // Every flit B to A is corrupted for a while, so die A gets no ack. It may hold at most 32 unacked flits
-// and must fill the rest of the time with idle flits and timeout replays.
+// and must fill the rest of the time with idle flits and timeout replays. Die B advertises a pool of 112
+// with the AXI reservations at 0, so that 32 flits of three stream beats fit in the stream credits.
 task automatic test_replay_window();
+  logic [31:0] pool;
   logic [7:0] first_unacked;
   int unsigned window;
   int unsigned most;
@@ -501,7 +508,15 @@ task automatic test_replay_window();
   int unsigned gaps;
   longint unsigned start;
   replay_counts_t counts[NumDies];
-  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  draw_phy(1'b0, 0, 1'b0);
+  reset_both(16);
+  for (int c = 0; c < NumClasses; c++)
+    reg_write(DieB, RegCredit0 + 12'(4 * c), {16'h0, 8'd112, (c <= int'(CLS_B)) ? 8'd0 : 8'd4});
+  reg_write(DieB, RegPool, 32'd112);
+  poll_en = 1;
+  wait_link_up(200000, linkup_cycles);
+  reg_read(DieB, RegPool, pool);
+  if (pool[15:8] != 8'd112) tb_error($sformatf("die B advertises a pool of %0d, 112 written", pool[15:8]));
   reg_write(DieA, RegCrcThresh, 32'h0000_1000);
   g_die[0].u_stream_src.enable = 1;
   g_die[0].u_stream_src.valid_pct = 100;
@@ -555,6 +570,10 @@ int unsigned reset_unacked[NumChans];
 logic [7:0] reset_ack;
 bit reset_ack_valid;
 bit reset_snapped;
+int unsigned reset_unacked_next;
+logic [31:0] reset_cut_header;
+int unsigned reset_cut_words;
+logic [7:0] reset_new_seq;
 
 task automatic reset_snapshot(input int unsigned die);
   int unsigned peer;
@@ -567,6 +586,8 @@ task automatic reset_snapshot(input int unsigned die);
   end
   repeat (2) @(posedge clk);
   reset_ack = (die == 0) ? u_mon_ab.ack_seq_last : u_mon_ba.ack_seq_last;
+  reset_cut_header = (die == 0) ? u_mon_ab.cut_header : u_mon_ba.cut_header;
+  reset_cut_words = (die == 0) ? u_mon_ab.cut_words : u_mon_ba.cut_words;
   reset_ack_valid = (die == 0) ? u_mon_ab.ack_seen : u_mon_ba.ack_seen;
   if (peer == 0) begin
     while (u_mon_ab.mode == 3) @(posedge clk);
@@ -574,12 +595,16 @@ task automatic reset_snapshot(input int unsigned die);
       reset_sent[c] = u_mon_ab.msgs_new[ChanClass[c]];
       reset_unacked[c] = reset_ack_valid ? u_mon_ab.unacked_msgs(ack_next(reset_ack), ChanClass[c]) : reset_sent[c];
     end
+    reset_unacked_next = u_mon_ab.unacked_msgs(ack_next(reset_ack) + 8'd1, ChanClass[ChStream]);
+    reset_new_seq = u_mon_ab.new_seq;
   end else begin
     while (u_mon_ba.mode == 3) @(posedge clk);
     for (int c = 0; c < NumChans; c++) begin
       reset_sent[c] = u_mon_ba.msgs_new[ChanClass[c]];
       reset_unacked[c] = reset_ack_valid ? u_mon_ba.unacked_msgs(ack_next(reset_ack), ChanClass[c]) : reset_sent[c];
     end
+    reset_unacked_next = u_mon_ba.unacked_msgs(ack_next(reset_ack) + 8'd1, ChanClass[ChStream]);
+    reset_new_seq = u_mon_ba.new_seq;
   end
   reset_snapped = 1;
 endtask
@@ -600,9 +625,11 @@ task automatic check_reset_drops(input int unsigned die, input logic [31:0] drop
   for (int c = ChReq; c <= ChRsp; c++) reset_expect_coh += old_epoch[c] - (reset_sent[c] - reset_unacked[c]);
   if (dropped[peer] != reset_expect_stream)
     tb_error($sformatf({"die %s: CNT_DROPPED %0d, expected %0d (%0d beats accepted before its cold link-up, %0d ",
-                        "sent in new flits, %0d of them not acknowledged at ack %0d)"}, die_name(peer), dropped[peer],
-                       reset_expect_stream, old_epoch[ChStream], reset_sent[ChStream], reset_unacked[ChStream],
-                       reset_ack));
+                        "sent in new flits, %0d of them not acknowledged at ack %0d, %0d at ack %0d, next new %0d, ",
+                        "%0d accepted when the reset began, header %08h of a flit cut after %0d words)"}, die_name(peer),
+                       dropped[peer], reset_expect_stream, old_epoch[ChStream], reset_sent[ChStream],
+                       reset_unacked[ChStream], reset_ack, reset_unacked_next, reset_ack + 8'd1, reset_new_seq,
+                       reset_accepted[ChStream], reset_cut_header, reset_cut_words));
   if (coh_lost[peer] != reset_expect_coh)
     tb_error($sformatf("die %s: CNT_COH_LOST %0d, expected %0d", die_name(peer), coh_lost[peer], reset_expect_coh));
   if (dropped[die] != 0 || coh_lost[die] != 0)

@@ -10,6 +10,9 @@ task automatic test_die_reset(input int unsigned die);
   bring_up(1'b1, 2, 1'b1, WIDTH_X16);
   traffic(1, 1, 80, 70, 50, 0);
   repeat (3000 + $urandom % 500) @(posedge clk);
+  fork
+    reset_snapshot(die);
+  join_none
   reset_die(die, 20 + $urandom % 20);
   wait_link_down(peer, 20000);
   wait_link_up(200000, relink);
@@ -30,9 +33,11 @@ task automatic test_die_reset(input int unsigned die);
       tb_error($sformatf("die %s: aborted counter %0d, %0d abort beats seen on its m_axis", die_name(d),
                          aborted[d], model.aborted[1-d]));
   end
+  check_reset_drops(die, dropped, coh_lost);
   health_check(0);
-  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d %s %s", die_name(die), relink,
-                      dropped[0], dropped[1], coh_lost[0], coh_lost[1], traffic_figures(), phy_figures());
+  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d expected on %s %0d and %0d %s %s",
+                      die_name(die), relink, dropped[0], dropped[1], coh_lost[0], coh_lost[1], die_name(peer),
+                      reset_expect_stream, reset_expect_coh, traffic_figures(), phy_figures());
 endtask
 
 // Warm retrain on register request. Every transfer is delivered once and in order, and the first payload
@@ -54,6 +59,10 @@ task automatic test_retrain();
   reg_read(DieA, RegCntRetrain, value);
   if (value == 0) tb_error("retrain counter of die A is zero");
   if (u_mon_ab.sessions == sessions) tb_error("wire A>B: no new flit-mode start after the retrain");
+  for (int d = 0; d < NumDirs; d++)
+    for (int c = 0; c < NumChans; c++)
+      if (model.total(d, c, 2) != 0)
+        tb_error($sformatf("%s %s: %0d transfers lost at the retrain", dir_name(d), chan_name(c), model.total(d, c, 2)));
   if (u_mon_ab.prev_next_seq >= 0 && u_mon_ab.first_seq >= 0 &&
       (u_mon_ab.prev_next_seq - u_mon_ab.first_seq + 256) % 256 > 32)
     tb_error($sformatf("wire A>B: first payload sequence %0d after a warm retrain, %0d was next before it%s",

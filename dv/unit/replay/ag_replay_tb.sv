@@ -762,6 +762,12 @@ module ag_replay_tb;
     tick(12);
     rx_flit(FLIT_PAYLOAD, 8'd0);
     sent = cycle + 1;
+    // the first sequences past each end of the window
+    rx_flit(FLIT_PAYLOAD, rx_expected_seq_o + 8'd33);
+    rx_flit(FLIT_IDLE, rx_expected_seq_o + 8'd33);
+    rx_flit(FLIT_PAYLOAD, rx_expected_seq_o - 8'd33);
+    nak_word(model_next + 8'd1);
+    nak_word(model_oldest - 8'd33);
     for (int i = 0; i < 20; i++) begin
       rx_flit(chance(50) ? FLIT_PAYLOAD : FLIT_IDLE, rx_expected_seq_o + 8'(40 + rand32() % 180));
       nak_word(model_next + 8'(1 + rand32() % 200));
