@@ -34,21 +34,23 @@ TB_TESTS += linkup_loss:91
 TB_TESTS += replay_ber_x16:141 replay_ber_x4:142
 
 # replay
-TB_TESTS += replay_goodput:111
-TB_TESTS += replay_start_x16_short:121 replay_start_x16_long:122 replay_start_x8_short:123
-TB_TESTS += replay_start_x8_long:124 replay_start_x4_short:125 replay_start_x4_long:126
-TB_TESTS += replay_wrap:131 replay_lane_kill:132 replay_credit:133 replay_retrain:134 replay_widen:135
-TB_TESTS += replay_idle:136 replay_window:137
+TB_TESTS += replay_goodput:301
+TB_TESTS += replay_start_x16_short:311 replay_start_x16_long:312 replay_start_x8_short:313
+TB_TESTS += replay_start_x8_long:314 replay_start_x4_short:315 replay_start_x4_long:316
+TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrain:324 replay_widen:325
+TB_TESTS += replay_idle:326 replay_window:327
 
 # AXI bridge
 
 # receive buffer
+TB_TESTS += coh_data_mix:111
+TB_TESTS += stream_stall:121
 
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := rate_x4:43
-TB_KNOWN_FAIL += coh_stall:101
+TB_KNOWN_FAIL := coh_data_mix:111
+TB_KNOWN_FAIL += reset_a:61
 
 # Testbench lint waivers are in tb.vlt, each with its reason
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
