@@ -67,9 +67,11 @@ module ag_replay_rx
       req_q     <= 1'b0;
       cancel_q  <= 1'b0;
 
+      // The deframer already required the up flag. A flit accepted just before a retrain drops the flag has
+      // been delivered, so it must still advance the expected sequence.
       if (cold_start_i) begin
         expected_q <= '0;
-      end else if (accept && up_flag_i) begin
+      end else if (accept) begin
         expected_q <= expected_q + 1'b1;
       end
 
