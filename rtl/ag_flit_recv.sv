@@ -529,6 +529,9 @@ module ag_flit_recv
   `AG_ASSERT_KNOWN(CtrlValidKnown, ctrl_rx_valid_o)
   `AG_ASSERT_KNOWN(CreditValidKnown, rx_credit_valid_o)
   `AG_COVER(TruncateSeen, truncate)
+  // The sender's pacing keeps at most one message a cycle flowing into extraction, so a payload flit always
+  // finds a free buffer while the link is up.
+  `AG_ASSERT(PacingKeepsBuffers, up_flag_i && flit_en_i |-> !overrun)
   `AG_COVER(OverrunSeen, overrun)
   `AG_COVER(BadCrc, verdict && !crc_ok)
   `AG_COVER(BadForm, verdict && crc_ok && !form_ok)
