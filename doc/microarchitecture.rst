@@ -577,7 +577,9 @@ Receive side
 ~~~~~~~~~~~~
 
 E and the nak state change in the cycle after ``rx_hdr_valid_i``. A payload header with sequence E advances E,
-clears naking and pulses ``tx_nak_cancel_o``. A header ahead of E by 1 to 32 starts naking if it was not, and
+clears naking and pulses ``tx_nak_cancel_o``. The deframer checks the up flag when it accepts the flit, and E
+advances even if the up flag has dropped in between. Otherwise a flit delivered just as a retrain starts would
+be accepted again from the replay after the warm link-up (``replay_ber_x16`` found this). A header ahead of E by 1 to 32 starts naking if it was not, and
 pulses ``tx_nak_req_o``. The nak timer restarts at every request and requests again on expiry. Naking also
 clears at every rise of ``up_flag_i`` and at a cold start.
 
