@@ -386,7 +386,9 @@ module ag_replay
   assign drop_stream_o = drop_stream_q;
   assign drop_coh_o    = drop_coh_q;
 
-  assign tx_new_ok_o   = !replaying && (span < SeqW'(Window)) && !walk_q;
+  // New flits also wait while the link-up ack is on its way to K, so that the first payload flit after a warm
+  // link-up is the one the peer expects.
+  assign tx_new_ok_o   = !replaying && (span < SeqW'(Window)) && !walk_q && !link_event && !ev_link_q;
 
   // ASSERTIONS
   `AG_ASSERT(WindowBound, span <= SeqW'(Window))
