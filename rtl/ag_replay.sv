@@ -80,7 +80,7 @@ module ag_replay
   logic [15:0] timer_q;
   logic [7:0] restarts_q;
 
-  logic expire;
+  logic expire_q;
   logic k_valid;
   logic [SeqW-1:0] k_seq;
   logic k_restart_req;
@@ -150,8 +150,7 @@ module ag_replay
   // K STAGE
   // One event a cycle, in the order link-up, nak word, timeout, header. A header that meets another event is
   // dropped, which is safe because the next header repeats the cumulative ack.
-  assign span   = next_q - oldest_q;
-  assign expire = link_up_i && (span != '0) && (timer_q >= replay_timeout_i);
+  assign span = next_q - oldest_q;
 
   always_comb begin
     k_valid       = 1'b1;
@@ -166,7 +165,7 @@ module ag_replay
       k_seq         = ev_nak_seq_q;
       k_restart_req = 1'b1;
       k_guarded     = 1'b1;
-    end else if (expire) begin
+    end else if (expire_q) begin
       k_seq         = oldest_q;
       k_restart_req = 1'b1;
       k_timeout     = 1'b1;
@@ -206,6 +205,7 @@ module ag_replay
       restart_q  <= 1'b0;
       timeout_q  <= 1'b0;
       retrain_q  <= 1'b0;
+      expire_q   <= 1'b0;
     end else if (cold_start_i) begin
       next_q     <= '0;
       oldest_q   <= '0;
@@ -217,6 +217,7 @@ module ag_replay
       restart_q  <= 1'b0;
       timeout_q  <= 1'b0;
       retrain_q  <= 1'b0;
+      expire_q   <= 1'b0;
     end else begin
       if (tx_new_take_i) begin
         next_q <= next_q + 1'b1;
@@ -252,6 +253,10 @@ module ag_replay
         restarts_q <= restarts_q + 1'b1;
       end
 
+      // The timeout compare is registered to keep it off the K path. An expiry is not carried into a cycle
+      // after O moved or a restart, where it would be stale.
+      expire_q  <= link_up_i && (span != '0) && (timer_q >= replay_timeout_i) && !retire && !restart &&
+                   !(expire_q && k_timeout);
       restart_q <= restart;
       timeout_q <= restart && k_timeout;
       retrain_q <= over_limit && link_up_i;
@@ -279,7 +284,8 @@ module ag_replay
   logic [BeatW-1:0] ram_rdata;
   logic [FlitBeats-1:0][BeatW-1:0] stage_q;
 
-  assign issue = replaying && !staged_q && !fetch_done_q && !store_valid_i && !jump && !cold_start_i;
+  // A read issued in the cycle of a jump is dropped with the fetch, so the jump is kept off the RAM inputs.
+  assign issue = replaying && !staged_q && !fetch_done_q && !store_valid_i && !cold_start_i;
   assign ram_en = store_valid_i || issue;
   assign ram_addr = store_valid_i ? {store_seq_q, store_beat_i} :
                                     {send_q[SlotIdxW-1:0], fetch_beat_q};
@@ -412,7 +418,7 @@ module ag_replay
   `AG_COVER(AckPassesSend, ack_beyond && !restart)
   `AG_COVER(GuardedNak, k_in_window && k_guarded && k_restart_req && (guard_q != '0) && (from_q == k_seq))
   `AG_COVER(StaleAck, k_valid && !k_in_window)
-  `AG_COVER(HeaderDropped, ev_hdr_q && (ev_link_q || ev_nak_q || expire))
+  `AG_COVER(HeaderDropped, ev_hdr_q && (ev_link_q || ev_nak_q || expire_q))
   `AG_COVER(TimeoutRestart, restart && k_timeout)
   `AG_COVER(DropWalk, walk_q)
 
