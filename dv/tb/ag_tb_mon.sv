@@ -275,26 +275,34 @@ module ag_tb_mon
     return int'(SeqW'(new_seq - seq));
   endfunction
 
-  // messages and credit returns of a payload flit, counted at its first whole copy
+  // Messages and credit returns of a payload flit, counted at its first whole copy, by credit code: codes 0
+  // to 8 count the heads of classes 0 to 8, and codes 9 to 11 the coherence messages with data.
+  localparam int unsigned NumCreditCodes = 12;
+  localparam int unsigned CohDataCode = 3;     // code of class c plus 3 for its data credits
+
   function automatic void count_flit(input flit_hdr_t hdr, input int unsigned head_slot[$]);
     logic [7:0] head;
     logic [7:0] count;
     for (int i = 0; i < head_slot.size(); i++) begin
       head = flit_byte(slot_byte(head_slot[i], 0));
       if (head[3:0] == CLS_LINK) begin
-        for (int c = 0; c < NumClasses; c++) begin
-          count = flit_byte(slot_byte(head_slot[i], 2 + c));
-          add_credit(c, int'(count));
+        for (int k = 0; k < NumCreditCodes; k++) begin
+          count = flit_byte(slot_byte(head_slot[i], 2 + k));
+          add_credit(k, int'(count));
         end
       end else begin
         msgs_new[head[3:0]]++;
         tb_msgs_new[Dir][head[3:0]]++;
+        if (head[3:0] >= CLS_CREQ && head[3:0] <= CLS_CRSP && head[6:4] == LenData) begin
+          msgs_new[head[3:0]+CohDataCode]++;
+          tb_msgs_new[Dir][head[3:0]+CohDataCode]++;
+        end
       end
     end
     if (hdr.credit_count != 0) add_credit(int'(hdr.credit_class), int'(hdr.credit_count));
   endfunction
 
-  // credits returned for a class never exceed the messages of that class sent the other way
+  // credits returned on a code never exceed the messages sent the other way that owe them
   function automatic void add_credit(input int unsigned cls, input int unsigned count);
     if (count == 0) return;
     credit_returns[cls] += count;

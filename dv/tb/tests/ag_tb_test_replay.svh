@@ -326,42 +326,49 @@ task automatic test_replay_lane_kill();
 endtask
 
 // Credit returns of the coherence response class are lost in corrupted flits B to A and come back through
-// the replay. A stalled response port on B must then fill B's buffer to exactly the reservation plus the
-// cap of the class: a lost return leaves it short, and a doubled one overfills it. The CRC retrain trigger of
-// die A is off, so the returns come back through replayed flits and not through a link-up.
+// the replay. Every message carries data, so it takes a head and a data credit. A stalled response port on B
+// must then fill both of B's stores to exactly the reservation plus the cap of the class: a lost return
+// leaves them short, and a doubled one overfills them. The CRC retrain trigger of die A is off, so the
+// returns come back through replayed flits and not through a link-up.
 task automatic test_replay_credit();
-  logic [31:0] credit;
+  logic [31:0] head_credit;
+  logic [31:0] data_credit;
   logic [31:0] pool;
   logic [31:0] status;
-  int unsigned expected;
+  logic [31:0] data_used;
+  int unsigned expected_head;
+  int unsigned expected_data;
   int unsigned hits;
   int unsigned prior;
   longint unsigned start;
   replay_counts_t counts[NumDies];
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
   reg_write(DieA, RegCrcThresh, 32'h0000_1000);
-  reg_read(DieB, RegCredit0 + 12'(4 * CLS_CRSP), credit);
-  reg_read(DieB, RegPool, pool);
-  expected = int'(credit[23:16]) + ((credit[31:24] < pool[15:8]) ? int'(credit[31:24]) : int'(pool[15:8]));
+  reg_read(DieB, RegCredit0 + 12'(16 * CLS_CRSP + 8), head_credit);
+  reg_read(DieB, RegCredit0 + 12'(16 * CLS_CRSP + 12), data_credit);
+  reg_read(DieB, RegPoolActive, pool);
+  expected_head = int'(head_credit[8:0]) + ((head_credit[24:16] < pool[8:0]) ? int'(head_credit[24:16]) : int'(pool[8:0]));
+  expected_data = int'(data_credit[8:0]) + ((data_credit[24:16] < pool[24:16]) ? int'(data_credit[24:16]) :
+                                            int'(pool[24:16]));
 
   // response messages A to B, stream B to A carries the returns
   g_die[0].g_coh[2].u_src.enable = 1;
   g_die[0].g_coh[2].u_src.valid_pct = 100;
-  g_die[0].g_coh[2].u_src.data_pct = 20;
+  g_die[0].g_coh[2].u_src.data_pct = 100;
   g_die[1].u_stream_src.enable = 1;
   g_die[1].u_stream_src.valid_pct = 60;
   repeat (1000) @(posedge clk);
   hits = 0;
   for (int i = 0; i < 8; i++) begin
     prior = u_phy.flit_errors[1].size();
-    u_phy.corrupt_next_credit(1, int'(CLS_CRSP), 1);
+    u_phy.corrupt_next_credit(1, -1, 1);
     start = cycle;
     while (u_phy.flit_errors[1].size() == prior && cycle - start < 5000) @(posedge clk);
     if (u_phy.flit_errors[1].size() != prior) hits++;
     u_phy.target_left[1] = 0;
     repeat (200 + $urandom % 300) @(posedge clk);
   end
-  if (hits < 8) tb_error($sformatf("only %0d of 8 flits with a class 8 credit return were found to corrupt", hits));
+  if (hits < 8) tb_error($sformatf("only %0d of 8 flits with a credit return were found to corrupt", hits));
 
   // fill B's buffer through the stalled response port
   g_die[1].g_coh[2].u_sink.ready_pct = 0;
@@ -373,25 +380,28 @@ task automatic test_replay_credit();
     if (g_die[0].g_coh[2].u_src.messages == prior) break;
   end
   reg_read(DieB, RegStatus, status);
+  reg_read(DieB, RegDataUsed, data_used);
   g_die[0].g_coh[2].u_src.enable = 0;
   g_die[1].g_coh[2].u_sink.ready_pct = 100;
   drain(40000);
   for (int d = 0; d < NumDies; d++) read_replay_counts(d, counts[d]);
   check_replay_counts(counts);
   health_check(0);
-  figures = $sformatf({"credit returns corrupted=%0d class 8 entries held by B=%0d expected=%0d ",
-                       "returns B>A=%0d messages A>B=%0d %s %s %s"}, hits, status[23:16], expected,
-                      u_mon_ba.credit_returns[CLS_CRSP], u_mon_ab.msgs_new[CLS_CRSP], counts_text("A", counts[DieA]),
+  figures = $sformatf({"credit returns corrupted=%0d B holds head=%0d data=%0d expected %0d and %0d ",
+                       "returns B>A head=%0d data=%0d messages A>B=%0d %s %s %s"}, hits, status[24:16], data_used[8:0],
+                      expected_head, expected_data, u_mon_ba.credit_returns[CLS_CRSP],
+                      u_mon_ba.credit_returns[CLS_CRSP+3], u_mon_ab.msgs_new[CLS_CRSP], counts_text("A", counts[DieA]),
                       counts_text("B", counts[DieB]), traffic_figures());
-  if (int'(status[23:16]) != expected)
-    tb_error($sformatf("die B holds %0d entries behind its stalled response port, reservation plus cap is %0d",
-                       status[23:16], expected));
+  if (int'(status[24:16]) != expected_head || int'(data_used[8:0]) != expected_data)
+    tb_error($sformatf({"die B holds %0d head and %0d data entries behind its stalled response port, reservation ",
+                        "plus cap is %0d and %0d"}, status[24:16], data_used[8:0], expected_head, expected_data));
   if (counts[DieA].retrain != 0 || counts[DieB].retrain != 0)
     tb_error($sformatf("retrains A=%0d B=%0d, the returns must come back through replay", counts[DieA].retrain,
                        counts[DieB].retrain));
-  if (u_mon_ba.credit_returns[CLS_CRSP] != u_mon_ab.msgs_new[CLS_CRSP])
-    tb_error($sformatf("after the drain B returned %0d class 8 credits for %0d messages",
-                       u_mon_ba.credit_returns[CLS_CRSP], u_mon_ab.msgs_new[CLS_CRSP]));
+  for (int k = CLS_CRSP; k <= CLS_CRSP + 3; k += 3)
+    if (u_mon_ba.credit_returns[k] != u_mon_ab.msgs_new[k])
+      tb_error($sformatf("after the drain B returned %0d credits on code %0d for %0d messages", u_mon_ba.credit_returns[k],
+                         k, u_mon_ab.msgs_new[k]));
 endtask
 
 // register retrain while a replay runs, three times, from either die
@@ -496,10 +506,9 @@ task automatic test_replay_idle();
 endtask
 
 // Every flit B to A is corrupted for a while, so die A gets no ack. It may hold at most 32 unacked flits
-// and must fill the rest of the time with idle flits and timeout replays. Die B advertises a pool of 112
-// with the AXI reservations at 0, so that 32 flits of three stream beats fit in the stream credits.
+// and must fill the rest of the time with idle flits and timeout replays. The default credits of one class
+// cover 32 flits of three stream beats.
 task automatic test_replay_window();
-  logic [31:0] pool;
   logic [7:0] first_unacked;
   int unsigned window;
   int unsigned most;
@@ -508,15 +517,7 @@ task automatic test_replay_window();
   int unsigned gaps;
   longint unsigned start;
   replay_counts_t counts[NumDies];
-  draw_phy(1'b0, 0, 1'b0);
-  reset_both(16);
-  for (int c = 0; c < NumClasses; c++)
-    reg_write(DieB, RegCredit0 + 12'(4 * c), {16'h0, 8'd112, (c <= int'(CLS_B)) ? 8'd0 : 8'd4});
-  reg_write(DieB, RegPool, 32'd112);
-  poll_en = 1;
-  wait_link_up(200000, linkup_cycles);
-  reg_read(DieB, RegPool, pool);
-  if (pool[15:8] != 8'd112) tb_error($sformatf("die B advertises a pool of %0d, 112 written", pool[15:8]));
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
   reg_write(DieA, RegCrcThresh, 32'h0000_1000);
   g_die[0].u_stream_src.enable = 1;
   g_die[0].u_stream_src.valid_pct = 100;
