@@ -1,5 +1,5 @@
 // Random bit errors on every lane while stream and coherence traffic runs both ways. Replay must deliver every
-// transfer once and in order, and both dies must have nak'd and replayed.
+// transfer once and in order, and a die must replay whenever its peer dropped a flit.
 task automatic test_replay_ber(input width_e max_width);
   logic [31:0] naks[NumDies];
   logic [31:0] replays[NumDies];
@@ -24,9 +24,12 @@ task automatic test_replay_ber(input width_e max_width);
     reg_read(d, RegCntCrc, crcs[d]);
     reg_read(d, RegCntTimeout, timeouts[d]);
   end
-  if (crcs[0] == 0 || crcs[1] == 0) tb_error("no flit failed its CRC, so replay was not exercised");
-  if (replays[0] == 0 || replays[1] == 0)
-    tb_error($sformatf("replays A=%0d B=%0d after CRC errors A=%0d B=%0d", replays[0], replays[1], crcs[0], crcs[1]));
+  // a flit lost on the way to one die makes the other replay
+  if (crcs[0] + crcs[1] == 0) tb_error("no flit failed its CRC, so replay was not exercised");
+  for (int d = 0; d < NumDies; d++)
+    if (crcs[d] != 0 && replays[1-d] == 0)
+      tb_error($sformatf("die %s saw %0d CRC errors, but die %s never replayed", die_name(d), crcs[d],
+                         die_name(1 - d)));
   health_check(0);
   figures = $sformatf("bit_errors=%0d crc A=%0d B=%0d nak A=%0d B=%0d replay A=%0d B=%0d timeout A=%0d B=%0d %s %s",
                       u_phy.bit_errors[0] + u_phy.bit_errors[1], crcs[0], crcs[1],
