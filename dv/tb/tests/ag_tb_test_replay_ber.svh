@@ -24,11 +24,11 @@ task automatic test_replay_ber(input width_e max_width);
     reg_read(d, RegCntCrc, crcs[d]);
     reg_read(d, RegCntTimeout, timeouts[d]);
   end
-  // a flit lost on the way to one die makes the other replay
-  if (crcs[0] + crcs[1] == 0) tb_error("no flit failed its CRC, so replay was not exercised");
+  // a payload flit lost on the way to one die makes it nak and the other replay
+  if (naks[0] + naks[1] == 0) tb_error("no nak word was sent, so replay was not exercised");
   for (int d = 0; d < NumDies; d++)
-    if (crcs[d] != 0 && replays[1-d] == 0)
-      tb_error($sformatf("die %s saw %0d CRC errors, but die %s never replayed", die_name(d), crcs[d],
+    if (naks[d] != 0 && replays[1-d] == 0)
+      tb_error($sformatf("die %s sent %0d nak words, but die %s never replayed", die_name(d), naks[d],
                          die_name(1 - d)));
   health_check(0);
   figures = $sformatf("bit_errors=%0d crc A=%0d B=%0d nak A=%0d B=%0d replay A=%0d B=%0d timeout A=%0d B=%0d %s %s",
