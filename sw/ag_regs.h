@@ -23,6 +23,7 @@
 #define AG_REG_BACKOFF          0x044u
 #define AG_REG_COLD_AFTER       0x048u
 #define AG_REG_REPLAY_TIMEOUT   0x04Cu
+#define AG_REG_NAK_TIMER        0x0F0u
 #define AG_REG_WEIGHT0          0x050u
 #define AG_REG_WEIGHT1          0x054u
 #define AG_REG_CNT_CRC          0x100u
@@ -36,6 +37,7 @@
 #define AG_REG_CNT_ABORTED      0x120u
 #define AG_REG_CNT_COH_LOST     0x124u
 #define AG_REG_CNT_SB_DROP      0x128u
+#define AG_REG_CNT_REPLAY_RETRAIN 0x12Cu
 #define AG_REG_CNT_MARKER(p)    (0x140u + 4u * (uint32_t)(p))
 #define AG_REG_TIME_LO          0x200u
 #define AG_REG_TIME_HI          0x204u
@@ -122,6 +124,11 @@
 #define AG_CRC_WINDOW_MASK      0xFFFFu
 #define AG_CRC_THRESH_SHIFT     16u
 
+/* REPLAY_TIMEOUT */
+#define AG_REPLAY_TIMEOUT_MASK  0xFFFFu
+#define AG_REPLAY_LIMIT_SHIFT   16u
+#define AG_REPLAY_LIMIT_MASK    (0xFFu << 16)
+
 /* WEIGHT0 holds classes 0 to 7, four bits each, WEIGHT1 class 8 */
 #define AG_WEIGHT_SHIFT(c)      (4u * ((uint32_t)(c) & 7u))
 
@@ -149,7 +156,8 @@
 #define AG_TRAIN_TIMEOUT_RESET  20000u
 #define AG_BACKOFF_RESET        2000u
 #define AG_COLD_AFTER_RESET     3u
-#define AG_REPLAY_TIMEOUT_RESET 1024u
+#define AG_REPLAY_TIMEOUT_RESET 0x00080400u
+#define AG_NAK_TIMER_RESET      256u
 #define AG_DET_N_RESET          64u
 #define AG_STREAM_SHARE_RESET   2u
 #define AG_WEIGHT0_RESET        0x11111111u
