@@ -994,8 +994,9 @@ A reset of die A is a cold link-up for die B. It loses these transfers and no ot
      - the transfers A had acknowledged but not delivered on its ports when its reset began
      - not counted
 
-An acknowledgement counts here when it reached B in a good flit before the cold link-up. Both counts can be
-predicted from the wire and the ports alone. AXI transactions cut by a cold link-up are completed as set out
+An acknowledgement counts here when it reached B before the cold link-up, in a good flit or in a nak word.
+The counters follow this rule, so a transfer that A delivered but had not yet acknowledged to B is counted
+although it was not lost. Both counts can be predicted from the wire and the ports alone. AXI transactions cut by a cold link-up are completed as set out
 under AXI4 ports and are not counted.
 
 Replay start

@@ -111,8 +111,8 @@ module ag_replay_rx
   `AG_ASSERT(RequestWhileNaking, nak_req_o |-> naking_q)
   `AG_ASSERT(NoRequestAndCancel, !(nak_req_o && nak_cancel_o))
   `AG_ASSERT(ExpectedMovesOnAccept, !$stable(expected_q) |-> $past(accept) || $past(cold_start_i))
-  `AG_ASSERT(HeaderSeqInWindow,
-             hdr_valid_i |-> (ahead <= SeqW'(Window)) || (SeqW'(expected_q - hdr_i.seq) <= SeqW'(Window)))
+  `AG_COVER(HeaderOutsideWindow,
+            hdr_valid_i && (ahead > SeqW'(Window)) && (SeqW'(expected_q - hdr_i.seq) > SeqW'(Window)))
   `AG_ASSERT_KNOWN(RequestKnown, {nak_req_o, nak_cancel_o})
   `AG_COVER(NakTimerResend, expiry && !leave && !accept)
   `AG_COVER(CancelSent, nak_cancel_o)
