@@ -166,6 +166,7 @@ module ag_tb_mon
   longint unsigned now;
   longint unsigned flit_start;
   int unsigned epoch;                          // value of tb_cold_epoch at the session start
+  int unsigned linkups;                        // value of tb_cold_linkups at the last flit
   bit new_valid;
   logic [SeqW-1:0] new_seq;                    // sequence of the next new payload flit
   bit last_valid;
@@ -207,6 +208,7 @@ module ag_tb_mon
     now = 0;
     flit_start = 0;
     epoch = 0;
+    linkups = 0;
     new_valid = 0;
     new_seq = '0;
     last_valid = 0;
@@ -250,13 +252,25 @@ module ag_tb_mon
     replay_mask[8*Crc1Byte+:32] = '0;
   end
 
-  // a cold link-up restarts the numbering and the credit counts of this direction
+  // A cold link-up restarts the numbering and the credit counts of this direction. A die reset is taken at
+  // the next flit-mode start, and a cold link-up message on the sideband at the next flit, which comes before
+  // any payload flit of the new link.
   function automatic void replay_session();
     pace_valid = 0;
     unseen_ok = 1;
     packed_before_exit = new_valid;
     if (epoch == tb_cold_epoch) return;
     epoch = tb_cold_epoch;
+    replay_restart();
+  endfunction
+
+  function automatic void replay_linkup();
+    if (linkups == tb_cold_linkups) return;
+    linkups = tb_cold_linkups;
+    replay_restart();
+  endfunction
+
+  function automatic void replay_restart();
     new_valid = 0;
     last_valid = 0;
     prev_nak = 0;
@@ -277,7 +291,6 @@ module ag_tb_mon
 
   // Messages and credit returns of a payload flit, counted at its first whole copy, by credit code: codes 0
   // to 8 count the heads of classes 0 to 8, and codes 9 to 11 the coherence messages with data.
-  localparam int unsigned NumCreditCodes = 12;
   localparam int unsigned CohDataCode = 3;     // code of class c plus 3 for its data credits
 
   function automatic void count_flit(input flit_hdr_t hdr, input int unsigned head_slot[$]);
@@ -294,8 +307,8 @@ module ag_tb_mon
         msgs_new[head[3:0]]++;
         tb_msgs_new[Dir][head[3:0]]++;
         if (head[3:0] >= CLS_CREQ && head[3:0] <= CLS_CRSP && head[6:4] == LenData) begin
-          msgs_new[head[3:0]+CohDataCode]++;
-          tb_msgs_new[Dir][head[3:0]+CohDataCode]++;
+          msgs_new[int'(head[3:0])+CohDataCode]++;
+          tb_msgs_new[Dir][int'(head[3:0])+CohDataCode]++;
         end
       end
     end
@@ -466,6 +479,7 @@ module ag_tb_mon
     crc_good++;
 
     hdr = flit_hdr_t'(flit[31:0]);
+    replay_linkup();
     replay_ack(hdr);
     start_log.push_back('{at: flit_start, seq: hdr.seq});
     start_kind.push_back(int'(hdr.kind));

@@ -35,6 +35,7 @@ module ag_tb_phy
   int sb_drop_left[NumDirs];               // messages of sb_drop_op still to drop, -1 for all
 
   bit sb_active;                           // off until the dies have left random state
+  localparam int unsigned SbColdBit = 43;  // cold flag of a link-up message, payload bit 35
 
   // FIGURES
   longint unsigned bit_errors[NumDirs];
@@ -49,6 +50,7 @@ module ag_tb_phy
   initial begin
     now = 0;
     sb_active = 0;
+    tb_cold_linkups = 0;
     for (int d = 0; d < NumDirs; d++) begin
       wire_delay[d] = 1;
       reverse[d] = 0;
@@ -179,6 +181,7 @@ module ag_tb_phy
       if (sb_active && valid === 1'b1) begin
         op = data[63:60];
         sb_sent[d]++;
+        if (op == SB_LINKUP && data[SbColdBit]) tb_cold_linkups++;
         sb_seen_op[d][op]++;
         if (sb_crc8(data) !== data[7:0]) begin
           sb_crc_bad[d]++;

@@ -112,6 +112,7 @@ package ag_tb_pkg;
   // Cold link-ups seen by the testbench, and per direction the messages sent in new payload flits and the
   // credits returned, by class. The wire monitors keep them and restart them at a cold link-up.
   int unsigned tb_cold_epoch = 0;
+  int unsigned tb_cold_linkups;  // link-up messages with the cold bit seen on the sideband
   int unsigned tb_msgs_new[NumDirs][16];
   int unsigned tb_credits_back[NumDirs][16];
 

@@ -14,10 +14,8 @@ UNIT_RXBUF_TESTS := rxbuf:random:1 rxbuf:random:7 rxbuf:fill:2 rxbuf:stall:3 rxb
 UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:15 lane:marker_err:16 lane:nak:17 \
   lane:relock:18 lane:reset:19 lane:marker_loss:20 lane:lock_restart:21
 UNIT_REPLAY_TESTS := replay:nak:201 replay:stale:202 replay:timeout:203 replay:window:204 replay:wrap:205 \
-  replay:receive:206 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 replay:random:211
-# ag_replay tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
-# target.
-UNIT_REPLAY_KNOWN_FAIL := replay:outside:212
+  replay:receive:206 replay:outside:212 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 \
+  replay:random:211
 
 .PHONY: test-unit test-unit-rxbuf test-unit-lane test-unit-replay
 
@@ -61,25 +59,8 @@ test-unit-rxbuf: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb
 test-unit-lane: $(UNIT_BUILD)/lane/Vag_lane_tb
 	$(call unit_run,$(UNIT_LANE_TESTS))
 
-define unit_known
-@for item in $(1); do \
-  bench=$${item%%:*}; rest=$${item#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
-  log=$(UNIT_BUILD)/$$bench/$$name-$$seed.log; \
-  $(UNIT_BUILD)/$$bench/Vag_$${bench}_tb +test=$$name +seed=$$seed +verilator+seed+$$seed $(UNIT_PLUSARGS) \
-    >$$log 2>&1; status=$$?; \
-  line=$$(grep -m 1 -E '^(PASS|FAIL) ' $$log); \
-  if [[ $$status -eq 0 && $$line == PASS* ]] && ! grep -q '^%Error' $$log; then \
-    echo "$$line (listed as a known failure)"; \
-  else \
-    echo "KNOWN-FAIL $${bench}_$$name seed=$$seed: $$(grep -m 1 -E '%Error|ERROR' $$log)"; \
-  fi; \
-done
-endef
-
 test-unit-replay: $(UNIT_BUILD)/replay/Vag_replay_tb
-	$(call unit_known,$(UNIT_REPLAY_KNOWN_FAIL))
 	$(call unit_run,$(UNIT_REPLAY_TESTS))
 
 test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb $(UNIT_BUILD)/replay/Vag_replay_tb
-	$(call unit_known,$(UNIT_REPLAY_KNOWN_FAIL))
 	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS))

@@ -398,7 +398,7 @@ task automatic test_replay_credit();
   if (counts[DieA].retrain != 0 || counts[DieB].retrain != 0)
     tb_error($sformatf("retrains A=%0d B=%0d, the returns must come back through replay", counts[DieA].retrain,
                        counts[DieB].retrain));
-  for (int k = CLS_CRSP; k <= CLS_CRSP + 3; k += 3)
+  for (int k = int'(CLS_CRSP); k <= int'(CLS_CRSP) + 3; k += 3)
     if (u_mon_ba.credit_returns[k] != u_mon_ab.msgs_new[k])
       tb_error($sformatf("after the drain B returned %0d credits on code %0d for %0d messages", u_mon_ba.credit_returns[k],
                          k, u_mon_ab.msgs_new[k]));
@@ -632,7 +632,12 @@ task automatic check_reset_drops(input int unsigned die, input logic [31:0] drop
                        reset_unacked[ChStream], reset_ack, reset_unacked_next, reset_ack + 8'd1, reset_new_seq,
                        reset_accepted[ChStream], reset_cut_header, reset_cut_words));
   if (coh_lost[peer] != reset_expect_coh)
-    tb_error($sformatf("die %s: CNT_COH_LOST %0d, expected %0d", die_name(peer), coh_lost[peer], reset_expect_coh));
+    tb_error($sformatf({"die %s: CNT_COH_LOST %0d, expected %0d (accepted before its cold link-up %0d/%0d/%0d, sent in ",
+                        "new flits %0d/%0d/%0d, not acknowledged at ack %0d %0d/%0d/%0d, header %08h of a flit cut after ",
+                        "%0d words)"}, die_name(peer), coh_lost[peer], reset_expect_coh, old_epoch[ChReq],
+                       old_epoch[ChSnp], old_epoch[ChRsp], reset_sent[ChReq], reset_sent[ChSnp], reset_sent[ChRsp],
+                       reset_ack, reset_unacked[ChReq], reset_unacked[ChSnp], reset_unacked[ChRsp], reset_cut_header,
+                       reset_cut_words));
   if (dropped[die] != 0 || coh_lost[die] != 0)
     tb_error($sformatf("die %s, which was reset, counted %0d beats and %0d messages dropped", die_name(die),
                        dropped[die], coh_lost[die]));
