@@ -573,6 +573,7 @@ bit reset_ack_valid;
 bit reset_snapped;
 int unsigned reset_unacked_next;
 logic [31:0] reset_cut_header;
+int unsigned reset_naks;
 int unsigned reset_cut_words;
 logic [7:0] reset_new_seq;
 
@@ -589,6 +590,7 @@ task automatic reset_snapshot(input int unsigned die);
   reset_ack = (die == 0) ? u_mon_ab.ack_seq_last : u_mon_ba.ack_seq_last;
   reset_cut_header = (die == 0) ? u_mon_ab.cut_header : u_mon_ba.cut_header;
   reset_cut_words = (die == 0) ? u_mon_ab.cut_words : u_mon_ba.cut_words;
+  reset_naks = (die == 0) ? u_mon_ab.nak_log.size() : u_mon_ba.nak_log.size();
   reset_ack_valid = (die == 0) ? u_mon_ab.ack_seen : u_mon_ba.ack_seen;
   if (peer == 0) begin
     while (u_mon_ab.mode == 3) @(posedge clk);
@@ -627,17 +629,18 @@ task automatic check_reset_drops(input int unsigned die, input logic [31:0] drop
   if (dropped[peer] != reset_expect_stream)
     tb_error($sformatf({"die %s: CNT_DROPPED %0d, expected %0d (%0d beats accepted before its cold link-up, %0d ",
                         "sent in new flits, %0d of them not acknowledged at ack %0d, %0d at ack %0d, next new %0d, ",
-                        "%0d accepted when the reset began, header %08h of a flit cut after %0d words)"}, die_name(peer),
+                        "%0d accepted when the reset began, header %08h of a flit cut after %0d words, %0d nak words)"},
+                       die_name(peer),
                        dropped[peer], reset_expect_stream, old_epoch[ChStream], reset_sent[ChStream],
                        reset_unacked[ChStream], reset_ack, reset_unacked_next, reset_ack + 8'd1, reset_new_seq,
-                       reset_accepted[ChStream], reset_cut_header, reset_cut_words));
+                       reset_accepted[ChStream], reset_cut_header, reset_cut_words, reset_naks));
   if (coh_lost[peer] != reset_expect_coh)
     tb_error($sformatf({"die %s: CNT_COH_LOST %0d, expected %0d (accepted before its cold link-up %0d/%0d/%0d, sent in ",
                         "new flits %0d/%0d/%0d, not acknowledged at ack %0d %0d/%0d/%0d, header %08h of a flit cut after ",
-                        "%0d words)"}, die_name(peer), coh_lost[peer], reset_expect_coh, old_epoch[ChReq],
+                        "%0d words, %0d nak words)"}, die_name(peer), coh_lost[peer], reset_expect_coh, old_epoch[ChReq],
                        old_epoch[ChSnp], old_epoch[ChRsp], reset_sent[ChReq], reset_sent[ChSnp], reset_sent[ChRsp],
                        reset_ack, reset_unacked[ChReq], reset_unacked[ChSnp], reset_unacked[ChRsp], reset_cut_header,
-                       reset_cut_words));
+                       reset_cut_words, reset_naks));
   if (dropped[die] != 0 || coh_lost[die] != 0)
     tb_error($sformatf("die %s, which was reset, counted %0d beats and %0d messages dropped", die_name(die),
                        dropped[die], coh_lost[die]));

@@ -100,6 +100,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | --- | --- |
 | `coh_data_mix` fails (known failure in `make test-top`): after a cold link-up into small credits (head reserved 2, cap 16, pool 40, data reserved 1, cap 6, pool 10) the wire monitor sees payload flits with no message and no header credit, 9 in 30,000 cycles | The specification has payload flits carry messages, a credit return or both. None appear with the default credits. Not fixed yet. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. Replays are rare, so goodput is hardly affected. |
+| `reset_b` fails (known failure in `make test-top`): die A counts 86 coherence messages in `CNT_COH_LOST` where the counting rule of the reset table gives 87 | One message fewer than the rule, which fits a message left in `ag_arb`'s output stage (next line). `reset_a` matches the rule on its seed. |
 | A message in `ag_arb`'s output stage at a cold link-up is dropped without a count | The specification counts every stream beat and coherence message that left the transmit queue and was not acknowledged. `ag_flit` counts the packer images and the unacked flits, but sees the arbiter's stage only through `pick_valid`, which is low while the link is down. An output of the stage's valid bit from `ag_arb` is needed. |
 | The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up. The hold was cut to the cycles from the flit choice to its launch and is covered by assertions in `ag_flit_send`. |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
