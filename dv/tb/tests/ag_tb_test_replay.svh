@@ -612,6 +612,10 @@ task automatic reset_snapshot(input int unsigned die);
   reset_snapped = 1;
 endtask
 
+function automatic string reset_count_text(input int unsigned die);
+  return $sformatf("expected on %s %0d and %0d", die_name(1 - die), reset_expect_stream, reset_expect_coh);
+endfunction
+
 task automatic check_reset_drops(input int unsigned die, input logic [31:0] dropped[NumDies],
                                  input logic [31:0] coh_lost[NumDies]);
   int unsigned peer;

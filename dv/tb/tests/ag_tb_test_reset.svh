@@ -35,9 +35,9 @@ task automatic test_die_reset(input int unsigned die);
   end
   check_reset_drops(die, dropped, coh_lost);
   health_check(0);
-  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d expected on %s %0d and %0d %s %s",
-                      die_name(die), relink, dropped[0], dropped[1], coh_lost[0], coh_lost[1], die_name(peer),
-                      reset_expect_stream, reset_expect_coh, traffic_figures(), phy_figures());
+  figures = $sformatf("die=%s relink=%0d dropped A=%0d B=%0d coh_lost A=%0d B=%0d %s %s %s", die_name(die), relink,
+                      dropped[0], dropped[1], coh_lost[0], coh_lost[1], reset_count_text(die), traffic_figures(),
+                      phy_figures());
 endtask
 
 // Warm retrain on register request. Every transfer is delivered once and in order, and the first payload

@@ -1,5 +1,7 @@
 // The send path stand-in and the checker keep their state in blocking order inside clocked blocks.
 // verilator lint_off BLKSEQ
+// The stand-ins read the reset at the falling edge, while the design resets asynchronously.
+// verilator lint_off SYNCASYNCNET
 module ag_replay_tb;
   import ag_pkg::*;
 
@@ -176,7 +178,6 @@ module ag_replay_tb;
   endfunction
 
   always @(negedge clk_i) begin
-    flit_hdr_t hdr;
     logic [SeqW-1:0] seq;
     cycle++;
     for (int i = 7; i > 0; i--) oldest_hist[i] = oldest_hist[i-1];
@@ -222,8 +223,7 @@ module ag_replay_tb;
         choice_wait = period - 1;
         if (replay_valid_o) begin
           replay_take_i = 1'b1;
-          hdr = flit_hdr_t'(replay_flit_o[31:0]);
-          seq = hdr.seq;
+          seq = replay_flit_o[SeqW-1:0];
           replay_takes++;
           replay_take_at.push_back(cycle);
           replay_take_seq.push_back(seq);
@@ -323,19 +323,14 @@ module ag_replay_tb;
                                            count, limit));
   endtask
 
-  task automatic wait_replay_of(input logic [SeqW-1:0] seq, input int unsigned limit, output longint unsigned at);
+  task automatic wait_replay_of(input logic [SeqW-1:0] seq, input int unsigned limit);
     int unsigned seen;
     longint unsigned start;
     seen = replay_take_seq.size();
     start = cycle;
-    at = 0;
     while (cycle - start < longint'(limit)) begin
       @(negedge clk_i);
-      for (int i = seen; i < replay_take_seq.size(); i++)
-        if (replay_take_seq[i] == seq) begin
-          at = replay_take_at[i];
-          return;
-        end
+      for (int i = seen; i < replay_take_seq.size(); i++) if (replay_take_seq[i] == seq) return;
     end
     fail($sformatf("flit %0d not resent within %0d cycles", seq, limit));
   endtask
@@ -401,7 +396,6 @@ module ag_replay_tb;
   // restarts from a nak word and a header nak, a repeated nak inside and outside two round trips
   task automatic test_nak();
     longint unsigned sent;
-    longint unsigned at;
     longint unsigned staged;
     int unsigned replays;
     reset_dut();
@@ -418,7 +412,7 @@ module ag_replay_tb;
     replays = replays_seen;
     sent = cycle + 1;
     nak_word(model_oldest + 8'd2);
-    wait_replay_of(model_next - 8'd1, 200, at);
+    wait_replay_of(model_next - 8'd1, 200);
     staged = staged_after(sent);
     if (staged == 0 || staged - sent > longint'(NakToStaged))
       fail($sformatf("nak word in cycle %0d, resent flit staged in %0d, bound %0d cycles", sent, staged,
@@ -442,7 +436,7 @@ module ag_replay_tb;
     replays = replays_seen;
     sent = cycle + 1;
     nak_word(model_oldest);
-    wait_replay_of(model_next - 8'd1, 400, at);
+    wait_replay_of(model_next - 8'd1, 400);
     if (replays_seen != replays + 1 || !resent_in_order(sent, model_oldest, model_next - 8'd1))
       fail($sformatf("nak after two round trips: %0d pulses, resent %s", replays_seen - replays, resent_after(sent)));
 
@@ -451,7 +445,7 @@ module ag_replay_tb;
     replays = replays_seen;
     sent = cycle + 1;
     peer_header(ACK_NAK, model_oldest + 8'd1);
-    wait_replay_of(model_next - 8'd1, 400, at);
+    wait_replay_of(model_next - 8'd1, 400);
     if (replays_seen != replays + 1 || !resent_in_order(sent, model_oldest, model_next - 8'd1))
       fail($sformatf("header nak: %0d pulses, resent %s", replays_seen - replays, resent_after(sent)));
 
@@ -508,7 +502,6 @@ module ag_replay_tb;
 
   // timeout replays from the oldest flit, and the replay limit retrains
   task automatic test_timeout();
-    longint unsigned at;
     longint unsigned up_at;
     longint unsigned first_take;
     longint unsigned fired;
@@ -528,7 +521,7 @@ module ag_replay_tb;
     if (fired == 0 || fired < up_at + 100 || fired > first_take + 100 + 8)
       fail($sformatf("first timeout in cycle %0d, link up in %0d, first flit taken in %0d, timeout 100", fired, up_at,
                      first_take));
-    wait_replay_of(model_next - 8'd1, 200, at);
+    wait_replay_of(model_next - 8'd1, 200);
     if (!resent_in_order(fired, 8'd0, model_next - 8'd1))
       fail($sformatf("timeout resent %s", resent_after(fired)));
 
@@ -551,7 +544,6 @@ module ag_replay_tb;
 
   // at most 32 unacked flits, then only idle until an ack
   task automatic test_window();
-    longint unsigned start;
     int unsigned before_ack;
     reset_dut();
     link_up();
@@ -564,7 +556,6 @@ module ag_replay_tb;
     if (tx_idle_seq_o != model_next) fail($sformatf("idle sequence %0d, next %0d", tx_idle_seq_o, model_next));
     before_ack = new_takes;
     peer_header(ACK_ACK, model_oldest + 8'd5);
-    start = cycle;
     tick(100);
     if (new_takes != before_ack + 5)
       fail($sformatf("%0d new flits after an ack of 5 with the window full", new_takes - before_ack));
@@ -575,7 +566,6 @@ module ag_replay_tb;
   // sequences run through 255 to 0 while a replay crosses the wrap
   task automatic test_wrap();
     longint unsigned sent;
-    longint unsigned at;
     logic [SeqW-1:0] from;
     int unsigned crossings;
     reset_dut();
@@ -590,7 +580,7 @@ module ag_replay_tb;
       from = model_oldest + 8'(rand32() % 10);
       sent = cycle + 1;
       nak_word(from);
-      wait_replay_of(model_next - 8'd1, 400, at);
+      wait_replay_of(model_next - 8'd1, 400);
       if (!resent_in_order(sent, from, model_next - 8'd1))
         fail($sformatf("nak from %0d with next %0d resent %s", from, model_next, resent_after(sent)));
       if (SeqW'(model_next - 8'd1) < from) crossings++;
@@ -606,19 +596,12 @@ module ag_replay_tb;
   // receive side: accept, duplicate, gap, nak timer and cancel, ack fields
   task automatic test_receive();
     logic [SeqW-1:0] expected;
-    longint unsigned req_at;
-    int unsigned reqs;
-    int unsigned cancels;
-    int unsigned timer_reqs;
     reset_dut();
     nak_timer_i = 40;
     tick(2);
     if (ack_kind_o != ACK_NONE) fail($sformatf("ack kind %0d with the up flag clear", ack_kind_o));
     link_up();
     expected = '0;
-    reqs = 0;
-    cancels = 0;
-    timer_reqs = 0;
     for (int i = 0; i < 300; i++) begin
       case (rand32() % 10)
         0, 1, 2, 3, 4: begin
@@ -843,7 +826,6 @@ module ag_replay_tb;
   // warm link-up: the peer's expected sequence acks and restarts, the buffer survives
   task automatic test_warm();
     longint unsigned sent;
-    longint unsigned at;
     logic [SeqW-1:0] from;
     reset_dut();
     link_up();
@@ -864,7 +846,7 @@ module ag_replay_tb;
     sent = cycle;
     send_en = 1;
     link_up();
-    wait_replay_of(model_next - 8'd1, 400, at);
+    wait_replay_of(model_next - 8'd1, 400);
     if (!resent_in_order(sent, from, model_next - 8'd1))
       fail($sformatf("warm link-up with expected %0d resent %s", from, resent_after(sent)));
     if (replays_seen != 1) fail($sformatf("%0d replay pulses at the warm link-up", replays_seen));
