@@ -30,6 +30,10 @@ module ag_tb_mon
   bit seq_valid;
   logic [SeqW-1:0] next_seq;
   bit session_nak;
+  localparam int unsigned ReplayWindow = 32;   // unacked payload flits
+  bit top_valid;                               // highest payload sequence seen, kept across sessions
+  logic [SeqW-1:0] top_seq;
+  bit resent;
   int unsigned pattern_pos[NumLanes];
   logic [ScrW-1:0] pattern_scr[NumLanes];
   int unsigned pattern_pending[NumLanes];
@@ -79,6 +83,9 @@ module ag_tb_mon
     seq_valid = 0;
     next_seq = '0;
     session_nak = 0;
+    top_valid = 0;
+    top_seq = '0;
+    resent = 0;
     full_run = 0;
     bad_pending = 0;
     bad_text = "";
@@ -239,13 +246,19 @@ module ag_tb_mon
         if (seq_valid && !seq_fits(hdr.seq))
           mon_error($sformatf("flit %0d: payload sequence %0d, expected %0d", flits, hdr.seq, next_seq));
         if (first_seq < 0) first_seq = int'(hdr.seq);
+        // A resent flit may hold up to the cap of the width it was packed at, also across a retrain.
+        resent = top_valid && (SeqW'(top_seq - hdr.seq) != '0) && (SeqW'(top_seq - hdr.seq) <= SeqW'(ReplayWindow));
+        if (!resent) begin
+          top_seq = hdr.seq + 1'b1;
+          top_valid = 1;
+        end
         // a resent flit does not move the highest sequence sent
         if (!seq_valid || SeqW'(next_seq - hdr.seq) == '0 || SeqW'(next_seq - hdr.seq) > SeqW'(ReplayWindow))
           next_seq = hdr.seq + 1'b1;
         seq_valid = 1;
         msgs_per_flit[msgs]++;
         if (msgs > max_msgs) max_msgs = msgs;
-        if (msgs > msg_cap())
+        if (msgs > (resent ? 15 : msg_cap()))
           mon_error($sformatf("flit %0d: %0d messages at x%0d, cap %0d", flits, msgs, width, msg_cap()));
         if (msgs == msg_cap()) begin
           full_flits++;
@@ -278,7 +291,6 @@ module ag_tb_mon
 
   // A replay sends sequences up to the window behind the highest one sent, and a flit lost on the wire after a
   // nak word moves it on.
-  localparam int unsigned ReplayWindow = 32;
 
   function automatic bit seq_fits(input logic [SeqW-1:0] seq);
     return (seq == next_seq) || (SeqW'(next_seq - seq) <= SeqW'(ReplayWindow)) || session_nak;

@@ -87,9 +87,10 @@ wire delay and lane faults.
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
 | Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
+| Transfers lost, duplicated or reordered under bit errors and across a warm retrain | none | none (40 and 6 CRC errors, 27 and 6 replays at x16 and x4; one retrain) | `make test-top` (replay_ber_x16, replay_ber_x4, retrain) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s (all threads); 353 s and 330 s with `--threads 2` at a load of 13 | `make model` |
 
-`make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
+`make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
 
 ## Known issues
