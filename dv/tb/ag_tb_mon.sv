@@ -30,7 +30,6 @@ module ag_tb_mon
   bit seq_valid;
   logic [SeqW-1:0] next_seq;
   bit session_nak;
-  localparam int unsigned ReplayWindow = 32;   // unacked payload flits
   int unsigned pattern_pos[NumLanes];
   logic [ScrW-1:0] pattern_scr[NumLanes];
   int unsigned pattern_pending[NumLanes];
