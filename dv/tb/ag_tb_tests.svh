@@ -415,8 +415,10 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_reset.svh"
   `include "tests/ag_tb_test_counters.svh"
   `include "tests/ag_tb_test_training.svh"
+  `include "tests/ag_tb_test_replay_ber.svh"
 
   // replay
+  `include "tests/ag_tb_test_replay.svh"
 
   // AXI bridge
 
@@ -467,6 +469,8 @@ class ag_tb_tests;
       "retrain":         test_retrain();
       "sideband_loss":   test_sideband_loss();
       "linkup_loss":     test_linkup_loss();
+      "replay_ber_x16":  test_replay_ber(WIDTH_X16);
+      "replay_ber_x4":   test_replay_ber(WIDTH_X4);
 
       // counters and registers
       "marker_count":    test_marker_count();
@@ -475,6 +479,20 @@ class ag_tb_tests;
       "align_wait":      test_align_wait();
 
       // replay
+      "replay_goodput":         test_replay_goodput();
+      "replay_start_x16_short": test_replay_start(WIDTH_X16, 2);
+      "replay_start_x16_long":  test_replay_start(WIDTH_X16, 40);
+      "replay_start_x8_short":  test_replay_start(WIDTH_X8, 2);
+      "replay_start_x8_long":   test_replay_start(WIDTH_X8, 40);
+      "replay_start_x4_short":  test_replay_start(WIDTH_X4, 2);
+      "replay_start_x4_long":   test_replay_start(WIDTH_X4, 40);
+      "replay_wrap":            test_replay_wrap();
+      "replay_lane_kill":       test_replay_lane_kill();
+      "replay_credit":          test_replay_credit();
+      "replay_retrain":         test_replay_retrain();
+      "replay_widen":           test_replay_widen();
+      "replay_idle":            test_replay_idle();
+      "replay_window":          test_replay_window();
 
       // AXI bridge
 

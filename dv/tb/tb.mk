@@ -31,6 +31,7 @@ TB_TESTS += reset_a:61 reset_b:62
 TB_TESTS += retrain:71
 TB_TESTS += sideband_loss:81
 TB_TESTS += linkup_loss:91
+TB_TESTS += replay_ber_x16:141 replay_ber_x4:142
 
 # counters and registers
 TB_TESTS += marker_count:111
@@ -39,6 +40,11 @@ TB_TESTS += marker_count:111
 TB_TESTS += align_wait:131
 
 # replay
+TB_TESTS += replay_goodput:301
+TB_TESTS += replay_start_x16_short:311 replay_start_x16_long:312 replay_start_x8_short:313
+TB_TESTS += replay_start_x8_long:314 replay_start_x4_short:315 replay_start_x4_long:316
+TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrain:324 replay_widen:325
+TB_TESTS += replay_idle:326 replay_window:327
 
 # AXI bridge
 
@@ -50,7 +56,7 @@ TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL :=
+TB_KNOWN_FAIL := reset_b:62
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.

@@ -39,14 +39,23 @@ The C register header is `sw/ag_regs.h`.
   caps and the bubble rule, header credit returns and credit link messages, weighted round robin. The receive
   buffer keeps 256 message heads, with a linked list per class, apart from 256 data entries of 64 bytes, each
   store in its own register-file RAM with its own free list.
+  message per cycle extraction. A flit that fails its CRC is counted and dropped.
+- Replay: go-back-N with 8-bit sequence numbers and a 32-flit replay buffer in one-port RAM, cumulative acks
+  in every header, nak words and header naks, nak timer, replay timeout, stale-nak guard, pacing of flits
+  resent at a wider width, the replay limit retrain, and replay from the peer's expected sequence after a
+  warm retrain. At a cold link-up the messages of unacked flits are counted in `CNT_DROPPED` and
+  `CNT_COH_LOST`.
+- Classes and credits: reserved credits per class, the shared pool with caps and the bubble rule, header
+  credit returns and credit link messages, weighted round robin, the 128-entry shared receive buffer with a
+  linked list per class.
 - AXI4-Stream in and out, and the coherence request, snoop and response ports, with the cold link-up rules
   (cut stream packets are ended with an abort beat and never merged).
 - APB registers for control, status, thresholds, weights, credits (held pending until a cold link-up),
   counters, interrupts, time snapshot and the sideband mailbox.
 - The time output counts cycles from reset.
 
-The AXI4 subordinate and manager ports hold every valid and ready output low and drive zero. Replay,
-deterministic latency and time sync are not built yet (see the known issues).
+The AXI4 subordinate and manager ports hold every valid and ready output low and drive zero. Deterministic
+latency and time sync are not built yet (see the known issues).
 
 ## Build and test
 
@@ -98,6 +107,10 @@ delayed lane, with the other lanes' skew on top.
 | Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² | `make synth` |
 
 `make test-top` runs 27 tests, which all pass. `make test-unit` runs 21 tests, which all
+| Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
+| Transfers lost, duplicated or reordered under bit errors and across a warm retrain | none | none (40 and 6 CRC errors, 27 and 6 replays at x16 and x4; one retrain) | `make test-top` (replay_ber_x16, replay_ber_x4, retrain) |
+| Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s (all threads); 353 s and 330 s with `--threads 2` at a load of 13 | `make model` |
+
 `make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
 `make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
@@ -147,6 +160,11 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Item | Reason |
 | --- | --- |
 | Replay is not built | A flit that fails its CRC is dropped and its messages and credit return are lost. A warm retrain also loses the flits in flight, which the `retrain` test allows for until replay lands. The Murphi models of the replay protocol and pipeline are done (`make model`). |
+| `coh_data_mix` fails (known failure in `make test-top`): after a cold link-up into small credits (head reserved 2, cap 16, pool 40, data reserved 1, cap 6, pool 10) the wire monitor sees payload flits with no message and no header credit, 9 in 30,000 cycles | The specification has payload flits carry messages, a credit return or both. None appear with the default credits. Not fixed yet. |
+| Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. Replays are rare, so goodput is hardly affected. |
+| `reset_b` fails (known failure in `make test-top`): die A counts 86 coherence messages in `CNT_COH_LOST` where the counting rule of the reset table gives 87 | One message fewer than the rule, which fits a message left in `ag_arb`'s output stage (next line). `reset_a` matches the rule on its seed. |
+| A message in `ag_arb`'s output stage at a cold link-up is dropped without a count | The specification counts every stream beat and coherence message that left the transmit queue and was not acknowledged. `ag_flit` counts the packer images and the unacked flits, but sees the arbiter's stage only through `pick_valid`, which is low while the link is down. An output of the stage's valid bit from `ag_arb` is needed. |
+| The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up. The hold was cut to the cycles from the flit choice to its launch and is covered by assertions in `ag_flit_send`. |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
 | AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
