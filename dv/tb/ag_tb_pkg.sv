@@ -377,4 +377,6 @@ package ag_tb_pkg;
 
   tb_model model;
 
+  `include "ag_tb_axi_model.svh"
+
 endpackage

@@ -659,6 +659,9 @@ task automatic test_coh_stall();
   health_check(1);
 endtask
 
+`include "tests/ag_tb_test_axi.svh"
+`include "tests/ag_tb_test_regs.svh"
+
 // DISPATCH
 task automatic run_test(input string name);
   test_done = 0;
@@ -698,6 +701,17 @@ task automatic run_test(input string name);
     "sideband_loss":   test_sideband_loss();
     "linkup_loss":     test_linkup_loss();
     "coh_stall":       test_coh_stall();
+    "axi_random":      test_axi_random();
+    "axi_isolation":   test_axi_isolation();
+    "axi_retrain":     test_axi_retrain();
+    "axi_peer_reset":  test_axi_peer_reset();
+    "axi_s1":          test_axi_s1();
+    "axi_credit":      test_axi_credit();
+    "axi_goodput":     test_axi_goodput();
+    "axi_reset_a":     test_axi_die_reset(DieA);
+    "axi_reset_b":     test_axi_die_reset(DieB);
+    "regs":            test_regs();
+    "regs_saturate":   test_regs_saturate();
     default:           tb_error($sformatf("no test named %s", name));
   endcase
   test_done = 1;

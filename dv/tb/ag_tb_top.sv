@@ -81,21 +81,49 @@ module ag_tb_top;
     logic        pslverr;
     logic        irq;
 
-    // AXI4 subordinate, driven as a manager that never gives up
+    // AXI4, subordinate port s_axi_* and manager port m_axi_*
+    logic         s_awvalid;
     logic         s_awready;
+    logic [7:0]   s_awid;
+    logic [63:0]  s_awaddr;
+    logic [7:0]   s_awlen;
+    logic [2:0]   s_awsize;
+    logic [1:0]   s_awburst;
+    logic         s_awlock;
+    logic [3:0]   s_awcache;
+    logic [2:0]   s_awprot;
+    logic [3:0]   s_awqos;
+    logic [3:0]   s_awregion;
+    logic         s_wvalid;
     logic         s_wready;
+    logic [511:0] s_wdata;
+    logic [63:0]  s_wstrb;
+    logic         s_wlast;
     logic         s_bvalid;
+    logic         s_bready;
     logic [7:0]   s_bid;
     logic [1:0]   s_bresp;
+    logic         s_arvalid;
     logic         s_arready;
+    logic [7:0]   s_arid;
+    logic [63:0]  s_araddr;
+    logic [7:0]   s_arlen;
+    logic [2:0]   s_arsize;
+    logic [1:0]   s_arburst;
+    logic         s_arlock;
+    logic [3:0]   s_arcache;
+    logic [2:0]   s_arprot;
+    logic [3:0]   s_arqos;
+    logic [3:0]   s_arregion;
     logic         s_rvalid;
+    logic         s_rready;
     logic [7:0]   s_rid;
     logic [511:0] s_rdata;
     logic [1:0]   s_rresp;
     logic         s_rlast;
 
-    // AXI4 manager, ready for anything
     logic         m_awvalid;
+    logic         m_awready;
     logic [7:0]   m_awid;
     logic [63:0]  m_awaddr;
     logic [7:0]   m_awlen;
@@ -107,11 +135,16 @@ module ag_tb_top;
     logic [3:0]   m_awqos;
     logic [3:0]   m_awregion;
     logic         m_wvalid;
+    logic         m_wready;
     logic [511:0] m_wdata;
     logic [63:0]  m_wstrb;
     logic         m_wlast;
+    logic         m_bvalid;
     logic         m_bready;
+    logic [7:0]   m_bid;
+    logic [1:0]   m_bresp;
     logic         m_arvalid;
+    logic         m_arready;
     logic [7:0]   m_arid;
     logic [63:0]  m_araddr;
     logic [7:0]   m_arlen;
@@ -122,7 +155,12 @@ module ag_tb_top;
     logic [2:0]   m_arprot;
     logic [3:0]   m_arqos;
     logic [3:0]   m_arregion;
+    logic         m_rvalid;
     logic         m_rready;
+    logic [7:0]   m_rid;
+    logic [511:0] m_rdata;
+    logic [1:0]   m_rresp;
+    logic         m_rlast;
 
     // STREAM
     logic         s_tvalid;
@@ -175,84 +213,84 @@ module ag_tb_top;
       .sb_tx_data_o         (sb_tx_data[die]),
       .sb_rx_valid_i        (sb_rx_valid[die]),
       .sb_rx_data_i         (sb_rx_data[die]),
-      .s_axi_awvalid_i      (1'b1),
-      .s_axi_awready_o      (s_awready),
-      .s_axi_awid_i         (8'h11),
-      .s_axi_awaddr_i       (64'h0000_1000),
-      .s_axi_awlen_i        (8'd3),
-      .s_axi_awsize_i       (3'd6),
-      .s_axi_awburst_i      (2'd1),
-      .s_axi_awlock_i       (1'b0),
-      .s_axi_awcache_i      (4'd0),
-      .s_axi_awprot_i       (3'd0),
-      .s_axi_awqos_i        (4'd0),
-      .s_axi_awregion_i     (4'd0),
-      .s_axi_wvalid_i       (1'b1),
-      .s_axi_wready_o       (s_wready),
-      .s_axi_wdata_i        ({16{32'hA5A5_0F0F}}),
-      .s_axi_wstrb_i        ('1),
-      .s_axi_wlast_i        (1'b0),
-      .s_axi_bvalid_o       (s_bvalid),
-      .s_axi_bready_i       (1'b1),
-      .s_axi_bid_o          (s_bid),
-      .s_axi_bresp_o        (s_bresp),
-      .s_axi_arvalid_i      (1'b1),
-      .s_axi_arready_o      (s_arready),
-      .s_axi_arid_i         (8'h22),
-      .s_axi_araddr_i       (64'h0000_2000),
-      .s_axi_arlen_i        (8'd0),
-      .s_axi_arsize_i       (3'd6),
-      .s_axi_arburst_i      (2'd1),
-      .s_axi_arlock_i       (1'b0),
-      .s_axi_arcache_i      (4'd0),
-      .s_axi_arprot_i       (3'd0),
-      .s_axi_arqos_i        (4'd0),
-      .s_axi_arregion_i     (4'd0),
-      .s_axi_rvalid_o       (s_rvalid),
-      .s_axi_rready_i       (1'b1),
-      .s_axi_rid_o          (s_rid),
-      .s_axi_rdata_o        (s_rdata),
-      .s_axi_rresp_o        (s_rresp),
-      .s_axi_rlast_o        (s_rlast),
-      .m_axi_awvalid_o      (m_awvalid),
-      .m_axi_awready_i      (1'b1),
-      .m_axi_awid_o         (m_awid),
-      .m_axi_awaddr_o       (m_awaddr),
-      .m_axi_awlen_o        (m_awlen),
-      .m_axi_awsize_o       (m_awsize),
-      .m_axi_awburst_o      (m_awburst),
-      .m_axi_awlock_o       (m_awlock),
-      .m_axi_awcache_o      (m_awcache),
-      .m_axi_awprot_o       (m_awprot),
-      .m_axi_awqos_o        (m_awqos),
-      .m_axi_awregion_o     (m_awregion),
-      .m_axi_wvalid_o       (m_wvalid),
-      .m_axi_wready_i       (1'b1),
-      .m_axi_wdata_o        (m_wdata),
-      .m_axi_wstrb_o        (m_wstrb),
-      .m_axi_wlast_o        (m_wlast),
-      .m_axi_bvalid_i       (1'b0),
-      .m_axi_bready_o       (m_bready),
-      .m_axi_bid_i          (8'd0),
-      .m_axi_bresp_i        (2'd0),
-      .m_axi_arvalid_o      (m_arvalid),
-      .m_axi_arready_i      (1'b1),
-      .m_axi_arid_o         (m_arid),
-      .m_axi_araddr_o       (m_araddr),
-      .m_axi_arlen_o        (m_arlen),
-      .m_axi_arsize_o       (m_arsize),
-      .m_axi_arburst_o      (m_arburst),
-      .m_axi_arlock_o       (m_arlock),
-      .m_axi_arcache_o      (m_arcache),
-      .m_axi_arprot_o       (m_arprot),
-      .m_axi_arqos_o        (m_arqos),
-      .m_axi_arregion_o     (m_arregion),
-      .m_axi_rvalid_i       (1'b0),
-      .m_axi_rready_o       (m_rready),
-      .m_axi_rid_i          (8'd0),
-      .m_axi_rdata_i        ('0),
-      .m_axi_rresp_i        (2'd0),
-      .m_axi_rlast_i        (1'b0),
+      .s_axi_awvalid_i       (s_awvalid),
+      .s_axi_awready_o       (s_awready),
+      .s_axi_awid_i          (s_awid),
+      .s_axi_awaddr_i        (s_awaddr),
+      .s_axi_awlen_i         (s_awlen),
+      .s_axi_awsize_i        (s_awsize),
+      .s_axi_awburst_i       (s_awburst),
+      .s_axi_awlock_i        (s_awlock),
+      .s_axi_awcache_i       (s_awcache),
+      .s_axi_awprot_i        (s_awprot),
+      .s_axi_awqos_i         (s_awqos),
+      .s_axi_awregion_i      (s_awregion),
+      .s_axi_wvalid_i        (s_wvalid),
+      .s_axi_wready_o        (s_wready),
+      .s_axi_wdata_i         (s_wdata),
+      .s_axi_wstrb_i         (s_wstrb),
+      .s_axi_wlast_i         (s_wlast),
+      .s_axi_bvalid_o        (s_bvalid),
+      .s_axi_bready_i        (s_bready),
+      .s_axi_bid_o           (s_bid),
+      .s_axi_bresp_o         (s_bresp),
+      .s_axi_arvalid_i       (s_arvalid),
+      .s_axi_arready_o       (s_arready),
+      .s_axi_arid_i          (s_arid),
+      .s_axi_araddr_i        (s_araddr),
+      .s_axi_arlen_i         (s_arlen),
+      .s_axi_arsize_i        (s_arsize),
+      .s_axi_arburst_i       (s_arburst),
+      .s_axi_arlock_i        (s_arlock),
+      .s_axi_arcache_i       (s_arcache),
+      .s_axi_arprot_i        (s_arprot),
+      .s_axi_arqos_i         (s_arqos),
+      .s_axi_arregion_i      (s_arregion),
+      .s_axi_rvalid_o        (s_rvalid),
+      .s_axi_rready_i        (s_rready),
+      .s_axi_rid_o           (s_rid),
+      .s_axi_rdata_o         (s_rdata),
+      .s_axi_rresp_o         (s_rresp),
+      .s_axi_rlast_o         (s_rlast),
+      .m_axi_awvalid_o       (m_awvalid),
+      .m_axi_awready_i       (m_awready),
+      .m_axi_awid_o          (m_awid),
+      .m_axi_awaddr_o        (m_awaddr),
+      .m_axi_awlen_o         (m_awlen),
+      .m_axi_awsize_o        (m_awsize),
+      .m_axi_awburst_o       (m_awburst),
+      .m_axi_awlock_o        (m_awlock),
+      .m_axi_awcache_o       (m_awcache),
+      .m_axi_awprot_o        (m_awprot),
+      .m_axi_awqos_o         (m_awqos),
+      .m_axi_awregion_o      (m_awregion),
+      .m_axi_wvalid_o        (m_wvalid),
+      .m_axi_wready_i        (m_wready),
+      .m_axi_wdata_o         (m_wdata),
+      .m_axi_wstrb_o         (m_wstrb),
+      .m_axi_wlast_o         (m_wlast),
+      .m_axi_bvalid_i        (m_bvalid),
+      .m_axi_bready_o        (m_bready),
+      .m_axi_bid_i           (m_bid),
+      .m_axi_bresp_i         (m_bresp),
+      .m_axi_arvalid_o       (m_arvalid),
+      .m_axi_arready_i       (m_arready),
+      .m_axi_arid_o          (m_arid),
+      .m_axi_araddr_o        (m_araddr),
+      .m_axi_arlen_o         (m_arlen),
+      .m_axi_arsize_o        (m_arsize),
+      .m_axi_arburst_o       (m_arburst),
+      .m_axi_arlock_o        (m_arlock),
+      .m_axi_arcache_o       (m_arcache),
+      .m_axi_arprot_o        (m_arprot),
+      .m_axi_arqos_o         (m_arqos),
+      .m_axi_arregion_o      (m_arregion),
+      .m_axi_rvalid_i        (m_rvalid),
+      .m_axi_rready_o        (m_rready),
+      .m_axi_rid_i           (m_rid),
+      .m_axi_rdata_i         (m_rdata),
+      .m_axi_rresp_i         (m_rresp),
+      .m_axi_rlast_i         (m_rlast),
       .s_axis_tvalid_i      (s_tvalid),
       .s_axis_tready_o      (s_tready),
       .s_axis_tdata_i       (s_tdata),
@@ -344,6 +382,98 @@ module ag_tb_top;
       .tdest_i (m_tdest)
     );
 
+    ag_tb_axi_mgr #(
+      .Dir(die)
+    ) u_axi_mgr (
+      .clk_i     (clk),
+      .rst_ni    (rst_n[die]),
+      .awvalid_o (s_awvalid),
+      .awready_i (s_awready),
+      .awid_o    (s_awid),
+      .awaddr_o  (s_awaddr),
+      .awlen_o   (s_awlen),
+      .awsize_o  (s_awsize),
+      .awburst_o (s_awburst),
+      .awlock_o  (s_awlock),
+      .awcache_o (s_awcache),
+      .awprot_o  (s_awprot),
+      .awqos_o   (s_awqos),
+      .awregion_o(s_awregion),
+      .wvalid_o  (s_wvalid),
+      .wready_i  (s_wready),
+      .wdata_o   (s_wdata),
+      .wstrb_o   (s_wstrb),
+      .wlast_o   (s_wlast),
+      .bvalid_i  (s_bvalid),
+      .bready_o  (s_bready),
+      .bid_i     (s_bid),
+      .bresp_i   (s_bresp),
+      .arvalid_o (s_arvalid),
+      .arready_i (s_arready),
+      .arid_o    (s_arid),
+      .araddr_o  (s_araddr),
+      .arlen_o   (s_arlen),
+      .arsize_o  (s_arsize),
+      .arburst_o (s_arburst),
+      .arlock_o  (s_arlock),
+      .arcache_o (s_arcache),
+      .arprot_o  (s_arprot),
+      .arqos_o   (s_arqos),
+      .arregion_o(s_arregion),
+      .rvalid_i  (s_rvalid),
+      .rready_o  (s_rready),
+      .rid_i     (s_rid),
+      .rdata_i   (s_rdata),
+      .rresp_i   (s_rresp),
+      .rlast_i   (s_rlast)
+    );
+
+    ag_tb_axi_mem #(
+      .Dir(1 - die)
+    ) u_axi_mem (
+      .clk_i     (clk),
+      .rst_ni    (rst_n[die]),
+      .awvalid_i (m_awvalid),
+      .awready_o (m_awready),
+      .awid_i    (m_awid),
+      .awaddr_i  (m_awaddr),
+      .awlen_i   (m_awlen),
+      .awsize_i  (m_awsize),
+      .awburst_i (m_awburst),
+      .awlock_i  (m_awlock),
+      .awcache_i (m_awcache),
+      .awprot_i  (m_awprot),
+      .awqos_i   (m_awqos),
+      .awregion_i(m_awregion),
+      .wvalid_i  (m_wvalid),
+      .wready_o  (m_wready),
+      .wdata_i   (m_wdata),
+      .wstrb_i   (m_wstrb),
+      .wlast_i   (m_wlast),
+      .bvalid_o  (m_bvalid),
+      .bready_i  (m_bready),
+      .bid_o     (m_bid),
+      .bresp_o   (m_bresp),
+      .arvalid_i (m_arvalid),
+      .arready_o (m_arready),
+      .arid_i    (m_arid),
+      .araddr_i  (m_araddr),
+      .arlen_i   (m_arlen),
+      .arsize_i  (m_arsize),
+      .arburst_i (m_arburst),
+      .arlock_i  (m_arlock),
+      .arcache_i (m_arcache),
+      .arprot_i  (m_arprot),
+      .arqos_i   (m_arqos),
+      .arregion_i(m_arregion),
+      .rvalid_o  (m_rvalid),
+      .rready_i  (m_rready),
+      .rid_o     (m_rid),
+      .rdata_o   (m_rdata),
+      .rresp_o   (m_rresp),
+      .rlast_o   (m_rlast)
+    );
+
     for (genvar c = 0; c < 3; c++) begin : g_coh
       ag_tb_coh_src #(
         .Dir (die),
@@ -373,15 +503,15 @@ module ag_tb_top;
     end
 
     // PORT CHECKS
+    logic axi_handshakes_low;
     logic axi_outputs_zero;
+    assign axi_handshakes_low = !s_awready && !s_wready && !s_arready && !s_bvalid && !s_rvalid && !m_awvalid &&
+                                !m_wvalid && !m_arvalid && !m_bready && !m_rready;
+    assign axi_outputs_zero = axi_handshakes_low && {s_bid, s_bresp, s_rid, s_rdata, s_rresp, s_rlast} == '0 &&
+                              {m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock, m_awcache, m_awprot,
+                               m_awqos, m_awregion, m_wdata, m_wstrb, m_wlast, m_arid, m_araddr, m_arlen,
+                               m_arsize, m_arburst, m_arlock, m_arcache, m_arprot, m_arqos, m_arregion} == '0;
     logic handshake_outputs_low;
-    assign axi_outputs_zero = ({s_awready, s_wready, s_bvalid, s_bid, s_bresp, s_arready, s_rvalid, s_rid,
-                                s_rdata, s_rresp, s_rlast} == '0) &&
-                              ({m_awvalid, m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awlock,
-                                m_awcache, m_awprot, m_awqos, m_awregion, m_wvalid, m_wdata, m_wstrb,
-                                m_wlast, m_bready, m_arvalid, m_arid, m_araddr, m_arlen, m_arsize,
-                                m_arburst, m_arlock, m_arcache, m_arprot, m_arqos, m_arregion,
-                                m_rready} == '0);
     assign handshake_outputs_low = !pready && !s_tready && !m_tvalid && !irq && !sb_tx_valid[die] &&
                                    lane_tx[die] == '0 &&
                                    !c_tx_ready[0] && !c_tx_ready[1] && !c_tx_ready[2] &&
@@ -408,8 +538,12 @@ module ag_tb_top;
           ((s_tready && !(model.in_open[die] && model.in_pkt_droppable[die])) ||
            c_tx_ready[0] || c_tx_ready[1] || c_tx_ready[2]))
         tb_error($sformatf("die %s: stream or coherence input ready while its lanes carry no flits", die ? "B" : "A"));
-      if (check_ports && axi_outputs_zero !== 1'b1)
-        tb_error($sformatf("die %s: an AXI output of the ports not yet built is not zero", die ? "B" : "A"));
+      if (check_ports && rst_n[die] && off_flit > 8 && (s_awready || s_arready))
+        tb_error($sformatf("die %s: AXI AWREADY or ARREADY high while its lanes carry no flits", die ? "B" : "A"));
+      if (check_ports && (!rst_n[die] || cycle < reset_release[die] + longint'(ResetQuiet)) &&
+          axi_outputs_zero !== 1'b1)
+        tb_error($sformatf("die %s in reset: AXI outputs not low and zero (handshakes low %0b)", die ? "B" : "A",
+                           axi_handshakes_low));
       if (check_ports && (!rst_n[die] || cycle < reset_release[die] + longint'(ResetQuiet)) &&
           handshake_outputs_low !== 1'b1)
         tb_error($sformatf({"die %s in reset: pready=%0b s_axis_tready=%0b m_axis_tvalid=%0b irq=%0b sb_tx_valid=%0b ",
@@ -443,6 +577,7 @@ module ag_tb_top;
     check_ports = 1;
     u_phy.sb_active = 1;
     model = new();
+    axi_model = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_x16";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 400000;

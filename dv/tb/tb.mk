@@ -10,8 +10,10 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_stream_sink.sv \
            $(TB_DIR)/ag_tb_coh_src.sv \
            $(TB_DIR)/ag_tb_coh_sink.sv \
+           $(TB_DIR)/ag_tb_axi_mgr.sv \
+           $(TB_DIR)/ag_tb_axi_mem.sv \
            $(TB_DIR)/ag_tb_top.sv
-TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
+TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/ag_tb_axi_model.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
 
 # test name and fixed seed
@@ -25,7 +27,14 @@ TB_TESTS := link_x16:1 link_x8:2 link_x4:3 \
             retrain:71 \
             sideband_loss:81 \
             linkup_loss:91 \
-            coh_stall:101
+            coh_stall:101 \
+            axi_random:111 axi_random:112 \
+            axi_isolation:121 \
+            axi_retrain:131 axi_peer_reset:132 axi_s1:133 \
+            axi_credit:141 \
+            axi_goodput:151 \
+            axi_reset_a:161 axi_reset_b:162 \
+            regs:171 regs_saturate:172
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.

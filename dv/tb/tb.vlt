@@ -10,3 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*"
 
 // The reference model classes live in the testbench package
 lint_off -rule DECLFILENAME -file "*dv/tb/ag_tb_pkg.sv"
+
+// The AXI model is a set of classes included into the testbench package, with fields written through handles
+lint_off -rule UNDRIVEN -file "*dv/tb/ag_tb_axi_model.svh"
+lint_off -rule DECLFILENAME -file "*dv/tb/ag_tb_axi_model.svh"

@@ -1,0 +1,553 @@
+// AXI HELPERS
+localparam logic [11:0] RegCntAxiSlvErr = 12'h188;
+localparam logic [11:0] RegCntAxiWFill = 12'h18C;
+localparam logic [11:0] RegCntAxiRespDrop = 12'h190;
+localparam int unsigned StatusCreditPending = 9;
+localparam int unsigned ErrAxiAbort = 6;
+localparam real RateTableBeats = 0.75;  // five-slot messages per cycle at x16, three per flit
+
+task automatic axi_enable(input bit die_a, input bit die_b);
+  g_die[0].u_axi_mgr.enable = die_a;
+  g_die[1].u_axi_mgr.enable = die_b;
+endtask
+
+// random readiness and delays on both memories and both managers
+task automatic axi_randomize();
+  for (int d = 0; d < NumDies; d++) begin
+    if (d == 0) begin
+      g_die[0].u_axi_mem.aw_ready_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mem.w_ready_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mem.ar_ready_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mem.r_valid_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mem.b_valid_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mem.delay_max = 10 + $urandom % 80;
+      g_die[0].u_axi_mem.early_w = 1'($urandom);
+      g_die[0].u_axi_mgr.rready_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mgr.bready_pct = 50 + $urandom % 51;
+      g_die[0].u_axi_mgr.id_count = 1 + $urandom % 64;
+    end else begin
+      g_die[1].u_axi_mem.aw_ready_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mem.w_ready_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mem.ar_ready_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mem.r_valid_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mem.b_valid_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mem.delay_max = 10 + $urandom % 80;
+      g_die[1].u_axi_mem.early_w = 1'($urandom);
+      g_die[1].u_axi_mgr.rready_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mgr.bready_pct = 50 + $urandom % 51;
+      g_die[1].u_axi_mgr.id_count = 1 + $urandom % 64;
+    end
+  end
+endtask
+
+function automatic bit axi_idle();
+  return g_die[0].u_axi_mgr.idle() && g_die[1].u_axi_mgr.idle() && axi_model.outstanding(0) == 0 &&
+         axi_model.outstanding(1) == 0;
+endfunction
+
+// stop issuing, then wait for every transaction to complete
+task automatic axi_drain(input longint unsigned limit);
+  longint unsigned start;
+  axi_enable(0, 0);
+  start = cycle;
+  while (!axi_idle() && cycle - start < limit) @(posedge clk);
+  if (!axi_idle())
+    tb_error($sformatf("axi drain: %0d and %0d transactions still open after %0d cycles", axi_model.outstanding(0),
+                       axi_model.outstanding(1), limit));
+  axi_model.final_check();
+endtask
+
+function automatic int unsigned axi_done(input int unsigned dir);
+  return axi_model.reads_ok[dir] + axi_model.writes_ok[dir] + axi_model.reads_err[dir] + axi_model.writes_err[dir];
+endfunction
+
+function automatic string axi_figures();
+  return $sformatf("%s; %s; open max A r/w=%0d/%0d B r/w=%0d/%0d", axi_model.figures(0), axi_model.figures(1),
+                   g_die[0].u_axi_mgr.reads_open_max, g_die[0].u_axi_mgr.writes_open_max,
+                   g_die[1].u_axi_mgr.reads_open_max, g_die[1].u_axi_mgr.writes_open_max);
+endfunction
+
+// the bridge's own SLVERR and fill counts against the model
+task automatic axi_counter_check();
+  logic [31:0] value;
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegCntAxiSlvErr, value);
+    if (value != axi_model.reads_slverr[d] + axi_model.writes_slverr[d])
+      tb_error($sformatf("die %s: CNT_AXI_SLVERR %0d, %0d SLVERR completions seen on its subordinate port",
+                         die_name(d), value, axi_model.reads_slverr[d] + axi_model.writes_slverr[d]));
+    reg_read(d, RegCntAxiWFill, value);
+    if (value != axi_model.w_fill[1-d])
+      tb_error($sformatf("die %s: CNT_AXI_WFILL %0d, %0d fill beats seen by its memory", die_name(d), value,
+                         axi_model.w_fill[1-d]));
+  end
+endtask
+
+// RANDOM TRAFFIC
+// every burst type, size and length, many IDs, random readiness on all five channels of both ports
+task automatic test_axi_random();
+  bring_up(1'b1, 2, 1'b1, WIDTH_X16);
+  axi_randomize();
+  traffic(1, 1, 60, 70, 50, 0);
+  axi_enable(1, 1);
+  repeat (10000) @(posedge clk);
+  axi_drain(40000);
+  drain(20000);
+  for (int d = 0; d < NumDirs; d++)
+    if (axi_done(d) < 200) tb_error($sformatf("%s axi: only %0d transactions completed", dir_name(d), axi_done(d)));
+  axi_counter_check();
+  health_check(1);
+  figures = $sformatf("%s %s %s", axi_figures(), traffic_figures(), phy_figures());
+endtask
+
+// USE CASE FOUR
+// progress of every class in windows of 500 cycles, first with the far coherence response port stalled,
+// then with the far coherence request port stalled
+localparam int unsigned IsoWindow = 500;
+localparam int unsigned IsoWindows = 8;
+
+typedef struct {
+  int unsigned stream[NumDirs];
+  int unsigned req[NumDirs];
+  int unsigned snp[NumDirs];
+  int unsigned rsp[NumDirs];
+  int unsigned axi_req[NumDirs];   // W beats reaching the far memory
+  int unsigned axi_rsp[NumDirs];   // R beats and B responses reaching the requester
+} iso_count_t;
+
+function automatic iso_count_t iso_sample();
+  iso_count_t count;
+  for (int d = 0; d < NumDirs; d++) begin
+    count.stream[d] = delivered(d, ChStream);
+    count.req[d] = delivered(d, ChReq);
+    count.snp[d] = delivered(d, ChSnp);
+    count.rsp[d] = delivered(d, ChRsp);
+    count.axi_req[d] = axi_model.w_far[d] + ((d == 0) ? g_die[1].u_axi_mem.ar_taken : g_die[0].u_axi_mem.ar_taken);
+    count.axi_rsp[d] = axi_model.r_beats[d] + axi_model.writes_ok[d] + axi_model.writes_err[d];
+  end
+  return count;
+endfunction
+
+function automatic iso_count_t iso_diff(input iso_count_t later, input iso_count_t earlier);
+  iso_count_t count;
+  for (int d = 0; d < NumDirs; d++) begin
+    count.stream[d] = later.stream[d] - earlier.stream[d];
+    count.req[d] = later.req[d] - earlier.req[d];
+    count.snp[d] = later.snp[d] - earlier.snp[d];
+    count.rsp[d] = later.rsp[d] - earlier.rsp[d];
+    count.axi_req[d] = later.axi_req[d] - earlier.axi_req[d];
+    count.axi_rsp[d] = later.axi_rsp[d] - earlier.axi_rsp[d];
+  end
+  return count;
+endfunction
+
+// axi_rsp of direction d travels back along 1 - d, so the A>B responses are axi_rsp[1]
+function automatic string iso_show(input iso_count_t count);
+  return $sformatf({"A>B stream=%0d req=%0d snp=%0d rsp=%0d axi_req=%0d axi_rsp=%0d ",
+                    "B>A stream=%0d req=%0d snp=%0d rsp=%0d axi_req=%0d axi_rsp=%0d"}, count.stream[0],
+                   count.req[0], count.snp[0], count.rsp[0], count.axi_req[0], count.axi_rsp[1], count.stream[1],
+                   count.req[1], count.snp[1], count.rsp[1], count.axi_req[1], count.axi_rsp[0]);
+endfunction
+
+// stalled 0 for the response port, 1 for the request port, both at die B
+task automatic iso_stalled(input bit request_stalled, output iso_count_t total, output int unsigned idle_windows);
+  iso_count_t at_start;
+  iso_count_t at_step;
+  iso_count_t step;
+  bit moved;
+  idle_windows = 0;
+  at_start = iso_sample();
+  total = iso_diff(at_start, at_start);
+  for (int w = 0; w < IsoWindows; w++) begin
+    at_step = iso_sample();
+    repeat (IsoWindow) @(posedge clk);
+    step = iso_diff(iso_sample(), at_step);
+    if (!request_stalled) begin
+      // everything but the A>B response class must move in every window
+      moved = step.stream[0] != 0 && step.req[0] != 0 && step.snp[0] != 0 && step.axi_req[0] != 0 &&
+              step.axi_rsp[1] != 0 && step.stream[1] != 0 && step.req[1] != 0 && step.snp[1] != 0 &&
+              step.rsp[1] != 0 && step.axi_req[1] != 0 && step.axi_rsp[0] != 0;
+      if (step.rsp[0] != 0)
+        tb_error($sformatf("A>B coh_rsp delivered %0d messages with its ready held low", step.rsp[0]));
+    end else begin
+      // every response class in the stalled direction must move in every window
+      moved = step.rsp[0] != 0 && step.axi_rsp[1] != 0;
+      if (step.req[0] != 0)
+        tb_error($sformatf("A>B coh_req delivered %0d messages with its ready held low", step.req[0]));
+    end
+    if (!moved) begin
+      idle_windows++;
+      tb_error($sformatf("%s stall, window %0d of %0d cycles: a class made no progress: %s",
+                         request_stalled ? "request" : "response", w, IsoWindow, iso_show(step)));
+    end
+  end
+  total = iso_diff(iso_sample(), at_start);
+endtask
+
+task automatic test_axi_isolation();
+  iso_count_t start;
+  iso_count_t free_run;
+  iso_count_t rsp_stall;
+  iso_count_t req_stall;
+  int unsigned idle_rsp;
+  int unsigned idle_req;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  traffic(1, 1, 100, 100, 30, 0);
+  axi_enable(1, 1);
+  repeat (1000) @(posedge clk);
+  start = iso_sample();
+  repeat (IsoWindow * IsoWindows) @(posedge clk);
+  free_run = iso_diff(iso_sample(), start);
+
+  g_die[1].g_coh[2].u_sink.ready_pct = 0;
+  repeat (1000) @(posedge clk);
+  iso_stalled(0, rsp_stall, idle_rsp);
+  g_die[1].g_coh[2].u_sink.ready_pct = 100;
+
+  g_die[1].g_coh[0].u_sink.ready_pct = 0;
+  repeat (1000) @(posedge clk);
+  iso_stalled(1, req_stall, idle_req);
+  g_die[1].g_coh[0].u_sink.ready_pct = 100;
+
+  figures = $sformatf("per %0d cycles: free [%s] rsp_stalled [%s] req_stalled [%s]", IsoWindow * IsoWindows,
+                      iso_show(free_run), iso_show(rsp_stall), iso_show(req_stall));
+  axi_drain(40000);
+  drain(20000);
+  axi_counter_check();
+  health_check(1);
+endtask
+
+// R1: WARM RETRAIN WITH A LOST FLIT
+// Nothing is lost, so every AXI transaction completes OKAY with its data. Stream and coherence losses stay
+// allowed as in the retrain test.
+task automatic test_axi_retrain();
+  int unsigned lane;
+  logic [31:0] crc_errors;
+  logic [31:0] retrains;
+  longint unsigned relink;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  traffic(1, 1, 80, 70, 50, 0);
+  axi_enable(1, 1);
+  repeat (3000) @(posedge clk);
+
+  // corrupt a few flits each way, then force the retrain
+  model.warm_retrain(cycle);
+  lane = $urandom % 16;
+  for (int d = 0; d < NumDirs; d++) u_phy.error_ppm[d][lane] = 100000;
+  repeat (12) @(posedge clk);
+  for (int d = 0; d < NumDirs; d++) u_phy.error_ppm[d][lane] = 0;
+  repeat (20) @(posedge clk);
+  reg_write(DieA, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b1));
+  wait_link_down(DieA, 20000);
+  wait_link_up(200000, relink);
+  repeat (4000) @(posedge clk);
+  axi_drain(40000);
+  drain(20000);
+  reg_read(DieA, RegCntCrc, crc_errors);
+  reg_read(DieA, RegCntRetrain, retrains);
+  if (retrains == 0) tb_error("retrain counter of die A is zero");
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("relink=%0d crc_errors_A=%0d retrains_A=%0d bit_errors=%0d %s %s", relink, crc_errors, retrains,
+                      u_phy.bit_errors[0] + u_phy.bit_errors[1], axi_figures(), traffic_figures());
+endtask
+
+// R1: PEER RESET WITH EVERY TRACKER BUSY
+// Die B's memory sits on every request, die A fills 32 read and 32 write trackers, and die B is reset. Every
+// transaction must end with SLVERR, in acceptance order, and new traffic must then work.
+task automatic test_axi_peer_reset();
+  longint unsigned start;
+  longint unsigned relink;
+  int unsigned reads_open;
+  int unsigned writes_open;
+  int unsigned done_before;
+  logic [31:0] slverr_count;
+  logic [31:0] err_status;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  g_die[1].u_axi_mem.delay_min = 20000;
+  g_die[1].u_axi_mem.delay_max = 30000;
+  g_die[0].u_axi_mgr.issue_pct = 100;
+  g_die[0].u_axi_mgr.max_reads = AxiTrackers;
+  g_die[0].u_axi_mgr.max_writes = AxiTrackers;
+  g_die[0].u_axi_mgr.valid_pct = 100;
+  g_die[0].u_axi_mgr.max_len = 4;
+  g_die[0].u_axi_mgr.long_pct = 0;
+  g_die[0].u_axi_mgr.err_pct = 0;
+  g_die[0].u_axi_mgr.id_count = 64;
+  traffic(1, 1, 50, 70, 50, 0);
+  axi_enable(1, 0);
+  start = cycle;
+  while ((axi_model.rd_out[0].size() < AxiTrackers || axi_model.wr_out[0].size() < AxiTrackers) &&
+         cycle - start < 20000)
+    @(posedge clk);
+  reads_open = axi_model.rd_out[0].size();
+  writes_open = axi_model.wr_out[0].size();
+  if (reads_open != AxiTrackers || writes_open != AxiTrackers)
+    tb_error($sformatf("die A took %0d reads and %0d writes, expected %0d of each with the far memory stalled",
+                       reads_open, writes_open, AxiTrackers));
+  axi_enable(0, 0);
+  repeat (50) @(posedge clk);
+
+  reset_die(DieB, 20);
+  start = cycle;
+  while (axi_model.outstanding(0) != 0 && cycle - start < 60000) @(posedge clk);
+  if (axi_model.outstanding(0) != 0)
+    tb_error($sformatf("%0d transactions of die A still open %0d cycles after the reset of die B",
+                       axi_model.outstanding(0), cycle - start));
+  if (axi_model.reads_slverr[0] != reads_open || axi_model.writes_slverr[0] != writes_open)
+    tb_error($sformatf("die A: %0d reads and %0d writes ended with SLVERR, %0d and %0d were open",
+                       axi_model.reads_slverr[0], axi_model.writes_slverr[0], reads_open, writes_open));
+  reg_read(DieA, RegCntAxiSlvErr, slverr_count);
+  reg_read(DieA, RegErrStatus, err_status);
+  if (!err_status[ErrAxiAbort]) tb_error($sformatf("die A: ERR_STATUS %08h without axi_abort", err_status));
+
+  // new traffic after the cold link-up
+  wait_link_up(200000, relink);
+  g_die[1].u_axi_mem.delay_min = 2;
+  g_die[1].u_axi_mem.delay_max = 40;
+  g_die[0].u_axi_mgr.issue_pct = 30;
+  done_before = axi_done(0);
+  axi_enable(1, 1);
+  repeat (5000) @(posedge clk);
+  axi_drain(40000);
+  drain(20000);
+  if (axi_done(0) < done_before + 100)
+    tb_error($sformatf("A>B axi: %0d transactions completed after the cold link-up", axi_done(0) - done_before));
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("open_at_reset r/w=%0d/%0d slverr r/w=%0d/%0d CNT_AXI_SLVERR_A=%0d relink=%0d after=%0d %s",
+                      reads_open, writes_open, axi_model.reads_slverr[0], axi_model.writes_slverr[0], slverr_count,
+                      relink, axi_done(0) - done_before, axi_figures());
+endtask
+
+// S1: WRITE DATA AHEAD OF ITS ADDRESS ACROSS A PEER RESET
+// Die B's memory holds AWREADY low and takes W beats early. Die A is reset, so die B's manager port must keep
+// the AW shown, fill the owed beats with WSTRB zero, and pair every later write with its own data.
+task automatic test_axi_s1();
+  longint unsigned start;
+  longint unsigned relink;
+  int unsigned early;
+  int unsigned done_before;
+  logic [31:0] fills;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  g_die[1].u_axi_mem.hold_aw = 1;
+  g_die[1].u_axi_mem.early_w = 1;
+  g_die[1].u_axi_mem.w_ready_pct = 30;
+  g_die[0].u_axi_mgr.read_pct = 0;
+  g_die[0].u_axi_mgr.issue_pct = 50;
+  g_die[0].u_axi_mgr.min_len = 6;
+  g_die[0].u_axi_mgr.max_len = 12;
+  g_die[0].u_axi_mgr.fixed_pct = 0;
+  g_die[0].u_axi_mgr.wrap_pct = 0;
+  g_die[0].u_axi_mgr.long_pct = 0;
+  g_die[0].u_axi_mgr.err_pct = 0;
+  g_die[0].u_axi_mgr.lock_pct = 0;
+  axi_enable(1, 0);
+  start = cycle;
+  while (g_die[1].u_axi_mem.w_early < 2 && cycle - start < 20000) @(posedge clk);
+  early = g_die[1].u_axi_mem.w_early;
+  if (early < 2) tb_error($sformatf("die B's memory took %0d W beats ahead of their AW", early));
+
+  reset_die(DieA, 20);
+  wait_link_up(200000, relink);
+  repeat (300) @(posedge clk);
+  g_die[1].u_axi_mem.hold_aw = 0;
+  g_die[1].u_axi_mem.w_ready_pct = 70;
+  repeat (500) @(posedge clk);
+
+  // writes and reads over the same windows must now pair and read back right
+  g_die[0].u_axi_mgr.read_pct = 50;
+  g_die[0].u_axi_mgr.min_len = 1;
+  g_die[0].u_axi_mgr.max_len = 8;
+  done_before = axi_done(0);
+  axi_enable(1, 1);
+  repeat (6000) @(posedge clk);
+  axi_drain(40000);
+  reg_read(DieB, RegCntAxiWFill, fills);
+  if (axi_model.w_fill[0] == 0) tb_error("die B's memory saw no fill beat after the reset of die A");
+  if (axi_done(0) < done_before + 100)
+    tb_error($sformatf("A>B axi: %0d transactions completed after the cold link-up", axi_done(0) - done_before));
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("early_w=%0d fills=%0d CNT_AXI_WFILL_B=%0d relink=%0d after=%0d open_bursts_max=%0d %s", early,
+                      axi_model.w_fill[0], fills, relink, axi_done(0) - done_before, g_die[1].u_axi_mem.open_max,
+                      axi_figures());
+endtask
+
+// R2: CREDIT REGISTERS WRITTEN UNDER A STALLED CLASS AND A WARM RETRAIN
+// Written against the credit register table of the interface specification as of the AXI port release (one
+// kind of credit: CREDITc reserved and cap, POOL).
+localparam int unsigned NewReserved = 10;
+localparam int unsigned NewCap = 30;
+localparam int unsigned NewPool = 80;
+
+task automatic credit_expect(input int unsigned die, input int unsigned reserved, input int unsigned cap,
+                             input int unsigned pool, input int unsigned active_reserved,
+                             input int unsigned active_cap, input int unsigned active_pool, input bit pending,
+                             input string when);
+  logic [31:0] value;
+  reg_read(die, RegCredit0 + 12'(4 * CLS_CRSP), value);
+  if (value !== {8'(active_cap), 8'(active_reserved), 8'(cap), 8'(reserved)})
+    tb_error($sformatf("%s: die %s CREDIT8 %08h, expected %08h", when, die_name(die), value,
+                       {8'(active_cap), 8'(active_reserved), 8'(cap), 8'(reserved)}));
+  reg_read(die, RegPool, value);
+  if (value[15:0] !== {8'(active_pool), 8'(pool)})
+    tb_error($sformatf("%s: die %s POOL %08h, expected %04h", when, die_name(die), value,
+                       {8'(active_pool), 8'(pool)}));
+  reg_read(die, RegStatus, value);
+  if (value[StatusCreditPending] !== pending)
+    tb_error($sformatf("%s: die %s STATUS.credit_pending %0b, expected %0b", when, die_name(die),
+                       value[StatusCreditPending], pending));
+endtask
+
+task automatic rxbuf_used(input int unsigned die, output int unsigned used);
+  logic [31:0] value;
+  reg_read(die, RegStatus, value);
+  used = int'(value[23:16]);
+endtask
+
+task automatic test_axi_credit();
+  logic [31:0] value;
+  longint unsigned relink;
+  int unsigned used_stalled;
+  int unsigned used_retrain;
+  int unsigned used_new;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  traffic(1, 1, 80, 80, 50, 0);
+  axi_enable(1, 1);
+  g_die[1].g_coh[2].u_sink.ready_pct = 0;
+  repeat (3000) @(posedge clk);
+  rxbuf_used(DieB, used_stalled);
+
+  // written while up: pending only
+  reg_write(DieB, RegCredit0 + 12'(4 * CLS_CRSP), {16'h0, 8'(NewCap), 8'(NewReserved)});
+  reg_write(DieB, RegPool, 32'(NewPool));
+  credit_expect(DieB, NewReserved, NewCap, NewPool, int'(DefReserved), int'(DefCap), 92, 1, "written while up");
+
+  // a warm retrain keeps the advertised values
+  model.warm_retrain(cycle);
+  reg_write(DieB, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b1));
+  wait_link_down(DieB, 20000);
+  wait_link_up(200000, relink);
+  repeat (2000) @(posedge clk);
+  rxbuf_used(DieB, used_retrain);
+  credit_expect(DieB, NewReserved, NewCap, NewPool, int'(DefReserved), int'(DefCap), 92, 1, "after the warm retrain");
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegErrStatus, value);
+    if (value[1]) tb_error($sformatf("die %s: receive buffer overflow after the warm retrain", die_name(d)));
+  end
+
+  // drain everything, then a cold link-up by link enable applies the written values
+  g_die[1].g_coh[2].u_sink.ready_pct = 100;
+  axi_drain(40000);
+  drain(20000);
+  reg_write(DieB, RegCtrl, ctrl_value(1'b0, WIDTH_X16, 1'b0));
+  repeat (100) @(posedge clk);
+  reg_write(DieB, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
+  wait_link_down(DieA, 20000);
+  wait_link_up(200000, relink);
+  credit_expect(DieB, NewReserved, NewCap, NewPool, NewReserved, NewCap, NewPool, 0, "after the cold link-up");
+
+  // the stalled response class may now hold exactly its reservation and cap
+  traffic(0, 0, 100, 100, 50, 0);
+  g_die[0].g_coh[2].u_src.enable = 1;
+  g_die[1].g_coh[2].u_sink.ready_pct = 0;
+  repeat (3000) @(posedge clk);
+  rxbuf_used(DieB, used_new);
+  if (used_new != NewReserved + NewCap)
+    tb_error($sformatf("die B holds %0d entries for the stalled response class, advertised %0d reserved plus cap %0d",
+                       used_new, NewReserved, NewCap));
+  g_die[1].g_coh[2].u_sink.ready_pct = 100;
+  traffic(1, 1, 80, 80, 50, 0);
+  axi_enable(1, 1);
+  repeat (3000) @(posedge clk);
+  axi_drain(40000);
+  drain(20000);
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("rxbuf_used_B stalled=%0d after_retrain=%0d with_new_credits=%0d relink=%0d %s %s",
+                      used_stalled, used_retrain, used_new, relink, axi_figures(), traffic_figures());
+endtask
+
+// R10: MIXED AXI AND STREAM GOODPUT AT X16
+// Die A writes and reads 64-beat bursts while both streams run saturated. Five-slot messages (stream beats,
+// W beats one way, R beats the other) must fill at least 95% of three per flit in each direction.
+task automatic test_axi_goodput();
+  int unsigned start_data[NumDirs];
+  int unsigned start_small;
+  longint unsigned start;
+  real rate[NumDirs];
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  g_die[0].u_axi_mgr.issue_pct = 100;
+  g_die[0].u_axi_mgr.valid_pct = 100;
+  g_die[0].u_axi_mgr.rready_pct = 100;
+  g_die[0].u_axi_mgr.bready_pct = 100;
+  g_die[0].u_axi_mgr.narrow_pct = 0;
+  g_die[0].u_axi_mgr.fixed_pct = 0;
+  g_die[0].u_axi_mgr.wrap_pct = 0;
+  g_die[0].u_axi_mgr.err_pct = 0;
+  g_die[0].u_axi_mgr.lock_pct = 0;
+  g_die[0].u_axi_mgr.long_pct = 0;
+  g_die[0].u_axi_mgr.full_strb_pct = 100;
+  g_die[0].u_axi_mgr.min_len = 64;
+  g_die[0].u_axi_mgr.max_len = 64;
+  g_die[0].u_axi_mgr.page_aligned = 1;
+  g_die[0].u_axi_mgr.window = 1 << 20;
+  g_die[1].u_axi_mem.delay_max = 10;
+  traffic(1, 0, 100, 100, 0, 1);
+  axi_enable(1, 0);
+  repeat (2000) @(posedge clk);
+  start = cycle;
+  start_data[0] = delivered(0, ChStream) + axi_model.w_far[0];
+  start_data[1] = delivered(1, ChStream) + axi_model.r_beats[0];
+  start_small = g_die[1].u_axi_mem.aw_taken + g_die[1].u_axi_mem.ar_taken;
+  repeat (8000) @(posedge clk);
+  rate[0] = real'(delivered(0, ChStream) + axi_model.w_far[0] - start_data[0]) / real'(cycle - start);
+  rate[1] = real'(delivered(1, ChStream) + axi_model.r_beats[0] - start_data[1]) / real'(cycle - start);
+  figures = $sformatf({"A>B five-slot=%.3f/cycle B>A five-slot=%.3f/cycle table=%.3f one-slot requests=%0d ",
+                       "stream A>B=%0d B>A=%0d %s"}, rate[0], rate[1], RateTableBeats,
+                      g_die[1].u_axi_mem.aw_taken + g_die[1].u_axi_mem.ar_taken - start_small,
+                      delivered(0, ChStream), delivered(1, ChStream), axi_figures());
+  for (int d = 0; d < NumDirs; d++)
+    if (rate[d] < 0.95 * RateTableBeats)
+      tb_error($sformatf("%s: %.3f five-slot messages per cycle, table %.3f", dir_name(d), rate[d], RateTableBeats));
+  axi_drain(40000);
+  drain(20000);
+  health_check(1);
+endtask
+
+// ONE DIE'S RESET UNDER FULL TRAFFIC
+// Every agent of the reset die offers a transfer in the first cycle at_step the release of rst_ni, and the
+// port checks hold every ready low until the logic behind it is out of reset and the link is up.
+task automatic test_axi_die_reset(input int unsigned die);
+  int unsigned peer;
+  int unsigned baseline[NumDirs];
+  logic [31:0] aborted[NumDies];
+  longint unsigned relink;
+  peer = 1 - die;
+  bring_up(1'b1, 2, 1'b1, WIDTH_X16);
+  axi_randomize();
+  traffic(1, 1, 80, 70, 50, 0);
+  axi_enable(1, 1);
+  repeat (3000 + $urandom % 500) @(posedge clk);
+  reset_die(die, 20 + $urandom % 20);
+  wait_link_down(peer, 20000);
+  wait_link_up(200000, relink);
+  for (int d = 0; d < NumDirs; d++) baseline[d] = axi_done(d);
+  repeat (5000) @(posedge clk);
+  axi_drain(40000);
+  drain(20000);
+  for (int d = 0; d < NumDirs; d++)
+    if (axi_done(d) < baseline[d] + 100)
+      tb_error($sformatf("%s axi: %0d transactions completed after the cold link-up", dir_name(d),
+                         axi_done(d) - baseline[d]));
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegCntAborted, aborted[d]);
+    if (aborted[d] != model.aborted[1-d])
+      tb_error($sformatf("die %s: aborted counter %0d, %0d abort beats seen on its m_axis", die_name(d),
+                         aborted[d], model.aborted[1-d]));
+  end
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("die=%s relink=%0d lost_txns=%0d %s %s %s", die_name(die), relink, axi_model.lost_txns[die],
+                      axi_figures(), traffic_figures(), phy_figures());
+endtask
