@@ -104,8 +104,6 @@ which both are high, and valid never waits for ready).
        the same as ``rx_*`` out
      - opaque messages, one class per port
 
-The AXI4 subordinate and manager ports are specified below but are not yet built. In this release they hold
-every valid and ready output low and every other output at zero.
 
 Flit format
 -----------
@@ -852,19 +850,156 @@ At a cold link-up the messages in the three transmit queues are dropped, togethe
 the cold link-up cycle, and each is counted in ``CNT_COH_LOST``. Messages already received are still
 delivered.
 
-AXI4 ports (not yet built)
---------------------------
+AXI4 ports
+----------
 
-The subordinate port forwards AW, W and AR in their classes and returns R and B. It allows 32 reads and 32
-writes outstanding, tracking each by ID, length and beats returned. During a warm retrain it holds ready low
-and keeps its trackers. At a cold link-up, or while the link is down for good, it completes every outstanding
-transaction with SLVERR in acceptance order, accepts and drops owed W beats, and answers new requests with
-SLVERR.
+Each die has an AXI4 subordinate port (``s_axi_*``), which takes requests from a local manager and forwards
+them to the far die, and an AXI4 manager port (``m_axi_*``), which issues the far die's requests to local
+memory. Data is 512 bits and IDs are 8 bits. AW and AR travel in classes 0 and 2, W in class 1, R in class 3
+and B in class 4, laid out as in the AXI message table. Every field is carried unchanged: ID, address, length,
+size, burst type, lock, cache, prot, QoS, region, WDATA, WSTRB, WLAST, RDATA, RRESP, RLAST and BRESP. The
+bridge accepts every burst type (FIXED, INCR and WRAP) and every size, narrow transfers included, and checks
+none of the AXI address rules. It never splits, merges or reorders beats. EXOKAY and DECERR from the far
+memory reach the local manager unchanged.
 
-The manager port issues AW, W and AR as their classes deliver them. It presents the W beats of a burst only
-once that burst's AW has been presented on AWVALID, and it keeps that AWVALID asserted through a cold link-up,
-so write data never reaches the memory without its address. At a cold link-up it finishes owed W beats with
-WSTRB zero and drains and drops responses still due.
+Valid and ready follow the AXI4 handshake rules on both ports. Every ready output of the bridge comes from a
+flop. Every valid output of the bridge stays high, with its payload unchanged, until its transfer.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+Subordinate port:
+
+* An AW or AR is accepted only while a tracker of its direction is free. There are 32 read trackers and 32
+  write trackers. A read holds its tracker from its AR transfer until its last R beat first appears on
+  ``s_axi_rvalid_o``. A write holds its tracker from its AW transfer until its B first appears on
+  ``s_axi_bvalid_o``. At the limit the ready stays low, and a request is never refused or answered early.
+* A W beat is accepted only when it is owed, that is when some accepted AW has not yet had all its beats
+  accepted. A W beat that arrives ahead of its AW waits with ``s_axi_wready_o`` low. W beats belong to writes
+  in AW acceptance order. The manager must give WLAST on beat ``len + 1`` and on no other beat.
+* ``s_axi_awready_o`` and ``s_axi_arready_o`` are high in a cycle only when, in the cycle before, the link was
+  up (``STATUS.up``), ``CTRL.axi_en`` was 1, no cold link-up took place, no SLVERR completion of that
+  direction was still to be given, a tracker stayed free after that cycle's transfers, and the class queue
+  had room. ``s_axi_wready_o`` follows the same rule with an owed beat in place of a free tracker, and without
+  ``CTRL.axi_en``, so that a write accepted before the enable was cleared still gets its data.
+* Each accepted AW, W beat and AR becomes one message. Within each class, messages reach the far die in
+  acceptance order. Between the three classes the order is free.
+* R and B messages from the far die are presented on ``s_axi_r*`` and ``s_axi_b*`` in the order they arrive.
+  R beats of different IDs may arrive interleaved, exactly as the far memory returned them. Within one ID, R
+  beats and B responses come back in request order, because the far memory keeps AXI order per ID and every
+  class keeps its order. A response whose ID has no tracked request is a protocol error of the far die and
+  is caught by an assertion.
+
+Manager port:
+
+* AW and AR messages are presented on ``m_axi_aw*`` and ``m_axi_ar*`` in arrival order, as they arrive.
+* W beats are presented in arrival order, but a W beat is presented no earlier than the cycle after the AW
+  of its burst first appears on ``m_axi_awvalid_o``. A memory that takes W ahead of AW therefore never sees
+  write data without its address. At most eight bursts may have their AW presented and their W beats not yet
+  all presented. A ninth AW waits.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high in a cycle only when, in the cycle before, the R (or B)
+  transmit queue had room after that cycle's transfers, or the port was draining (see below). Each R beat and
+  each B becomes one message, in the order taken.
+* ``CTRL.axi_en`` has no effect on the manager port, which always serves the far die.
+
+Responses
+~~~~~~~~~
+
+Responses must be sinkable at the link, or a stalled request class could hold the receive buffer and block
+them. We keep this without extra reservation inside the bridge:
+
+* The manager port takes R and B from local memory only when its transmit queue for that class can hold
+  them. A full queue holds ``m_axi_rready_o`` or ``m_axi_bready_o`` low, and nothing is dropped.
+* The subordinate port takes R and B from the receive buffer whenever its output queue has room. It never
+  waits for an AW, W or AR transfer to do so, and its responses depend only on ``s_axi_rready_i`` and
+  ``s_axi_bready_i``.
+* Classes 3 and 4 are response classes. They have their own reserved receive entries and are exempt from
+  the bubble rule, so W and stream data held in the receive buffer can never take their last entry.
+
+A local manager that never takes its R or B stalls only classes 3 and 4 in its direction, after their
+reserved entries and caps are used. Like the coherence response port, the other classes keep moving.
+
+Warm retrain
+~~~~~~~~~~~~
+
+While the link is down for a warm retrain the subordinate port holds ``s_axi_awready_o``,
+``s_axi_wready_o`` and ``s_axi_arready_o`` low and keeps every tracker. R and B already received are still
+presented. Requests and responses waiting in transmit queues on either port wait, and none is dropped. The
+manager port keeps presenting what it holds and takes R and B while its queues have room. After the retrain
+every transaction completes normally. Until replay is built, messages in flits lost at the retrain are lost,
+and the transactions they belong to do not complete.
+
+Cold link-up
+~~~~~~~~~~~~
+
+At a cold link-up, in the cycle given under Cold and warm link-up, the subordinate port does the following:
+
+* AW, W and AR messages waiting in its transmit queues are dropped. So is a W beat accepted in that cycle.
+* R and B messages received but not yet presented are dropped, and so is every R or B message that reaches
+  the port later for a transaction tracked at the cold link-up. A beat that is already on ``s_axi_rvalid_o``
+  or ``s_axi_bvalid_o`` stays and completes unchanged, and counts for its transaction.
+* Every tracked read is completed with its remaining R beats, each with RRESP SLVERR (2), RDATA zero, the
+  read's RID, and RLAST on the last. Reads are completed one after another in AR acceptance order, and each
+  read's beats are consecutive.
+* Every tracked write is completed with one B with BRESP SLVERR and its BID, in AW acceptance order. Its
+  owed W beats are still accepted (with ``s_axi_wready_o`` high even while the link is down) and dropped, and
+  its B is given only once all its W beats have been accepted.
+* No new AW (or AR) is accepted until every write (or read) tracked at the cold link-up has been given its
+  B (or its last R beat).
+
+Read and write completions are independent of each other. SLVERR completions start in the cycle after the
+cold link-up, give at most one R beat and one B per cycle, and wait for ``s_axi_rready_i`` and
+``s_axi_bready_i`` like any response.
+
+At a cold link-up the manager port does the following:
+
+* AW, W and AR messages received but not yet presented are dropped. An AW, W beat or AR already presented
+  stays presented, unchanged, until it is taken.
+* Every burst whose AW has been presented gets the rest of its W beats, each with WSTRB zero and WDATA zero
+  and WLAST on its last beat, after any beat that was already presented.
+* R and B messages waiting in its transmit queues are dropped.
+* The port drains: every response still due from memory, for each AR or AW taken by memory before or after
+  the cold link-up that was presented before it, is taken with ``m_axi_rready_o`` or ``m_axi_bready_o`` high
+  and dropped. Until the drain is over (no response still due, no burst still owed W beats, no request from
+  before still presented) no new request from the far die is presented. R and B taken while draining are
+  never sent.
+
+Link down for good
+~~~~~~~~~~~~~~~~~~
+
+The link is down for good from a cycle in which ``STATUS.up`` is 0 and either ``STATUS.state`` is disabled
+(0), or ``STATUS.state`` is back-off (9) with ``STATUS.cold`` at 1, until the next cold link-up. In both cases
+the next link-up is certain to be cold, so nothing outstanding can complete. It is shown in
+``STATUS.axi_down``.
+
+On entry the subordinate port completes every tracked transaction with SLVERR as at a cold link-up, and drops
+R and B received from then on. While the link is down for good it accepts new AW and AR (with
+``CTRL.axi_en`` at 1 and a free tracker) and answers each with SLVERR in acceptance order: a read gets
+``len + 1`` SLVERR beats, and a write gets its W beats accepted and dropped and then one SLVERR B. The manager
+port is not changed by this state, since the cold link-up that ends it drains the port.
+
+Limits, order and counts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Within one ID, responses come back in request order in every case, SLVERR completions included, because
+  SLVERR completions follow acceptance order and new requests wait until they are done.
+* Between IDs, normal responses come back in the order the far memory gave them, and the order is free.
+* ``CNT_AXI_SLVERR`` counts subordinate transactions completed with SLVERR by the bridge (one per read and one
+  per write), in the cycle their last R beat or their B first appears on the port. A response with SLVERR
+  that came from the far memory is not counted.
+* ``CNT_AXI_WFILL`` counts W beats the manager port presents with WSTRB zero after a cold link-up.
+* ``CNT_AXI_RESP_DROP`` counts R beats and B responses dropped by the manager port: those in its transmit
+  queues at a cold link-up and those taken from memory while draining.
+* ``ERR_STATUS.axi_abort`` is set whenever one of these three counters counts.
+
+Reset
+~~~~~
+
+In reset and in the three cycles given under Reset, every AXI valid and ready output is low and every other
+AXI output is zero. After reset the link is not up, so the subordinate port accepts nothing until the first
+link-up, and a request presented in the first cycle after reset waits. The first link-up after reset is cold,
+which has no effect on the bridge since nothing is tracked. A reset of the far die is seen here as a lost link
+and a cold link-up, with the outcome above on both ports.
 
 Deterministic latency and time (not yet built)
 ----------------------------------------------
@@ -906,9 +1041,9 @@ Access types:
 * RC: error counter. It saturates at all ones, and any write to it clears it whatever the strobes. An event in
   the cycle of the clear is counted after the clear.
 
-Registers and fields that belong to later work (replay, deterministic latency and time, the AXI4 bridge) are
-marked as such.
-They hold their values but have no effect in this release, and their counters read zero.
+Registers and fields that belong to later work (replay, deterministic latency and time) are marked as such.
+They hold their values but have no effect in this release, their status fields read zero, and their counters
+read zero and ignore writes.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -962,11 +1097,19 @@ Control and status
      - This die is time master. Later work.
    * -
      -
+     - 6
+     - sync
+     - W1S
+     - 0
+     - Writing 1 requests a time sync from the time master. Later work.
+   * -
+     -
      - 8
      - axi_en
      - RW
      - 1
-     - AXI4 bridge enable. Later work, the AXI ports are held idle.
+     - AXI4 bridge enable. While 0, ``s_axi_awready_o`` and ``s_axi_arready_o`` stay low. Owed W beats are
+       still accepted and the manager port is not affected.
    * -
      -
      - 9
@@ -1023,6 +1166,27 @@ Control and status
      - RO
      - 0
      - A written credit configuration (``CREDITc`` or ``POOL``) differs from the advertised one.
+   * -
+     -
+     - 10
+     - locked
+     - RO
+     - 0
+     - The receive lanes are aligned and deskewed.
+   * -
+     -
+     - 11
+     - axi_down
+     - RO
+     - 0
+     - The link is down for good as defined for the AXI4 ports, and the subordinate port answers SLVERR.
+   * -
+     -
+     - 12
+     - synced
+     - RO
+     - 0
+     - The time counter has been synchronized since the last link-up. Later work, reads zero.
    * -
      -
      - 23:16
@@ -1274,7 +1438,8 @@ Software must keep the sum of the nine reservations and the pool at or below 128
 Error counters
 ~~~~~~~~~~~~~~
 
-All counters are RC and reset to zero. The marker counters are 16 bits wide and the others 32 bits.
+All counters are RC and reset to zero. The marker counters are 16 bits wide and the others 32 bits. A
+counter that several events reach in one cycle adds them all.
 
 .. list-table::
    :header-rows: 1
@@ -1334,6 +1499,18 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
      - CNT_MARKERp (p = 0 to 17)
      - 15:0
      - Marker errors on physical lane ``p``.
+   * - 0x188
+     - CNT_AXI_SLVERR
+     - 31:0
+     - Subordinate transactions completed with SLVERR by the bridge (see AXI4 ports).
+   * - 0x18C
+     - CNT_AXI_WFILL
+     - 31:0
+     - W beats presented by the manager port with WSTRB zero after a cold link-up.
+   * - 0x190
+     - CNT_AXI_RESP_DROP
+     - 31:0
+     - R beats and B responses dropped by the manager port at and after a cold link-up.
 
 Error status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1396,6 +1573,27 @@ and follows the event by two cycles.
      - W1C
      - 0
      - Coherence messages were dropped at a cold link-up.
+   * -
+     -
+     - 6
+     - axi_abort
+     - W1C
+     - 0
+     - ``CNT_AXI_SLVERR``, ``CNT_AXI_WFILL`` or ``CNT_AXI_RESP_DROP`` counted.
+   * -
+     -
+     - 7
+     - det_refused
+     - W1C
+     - 0
+     - A write of ``DET_N`` or ``STREAM_SHARE`` was refused. Later work.
+   * -
+     -
+     - 8
+     - det_min
+     - W1C
+     - 0
+     - A training raised the trained minimum above ``DET_N``. Later work.
    * - 0x018
      - INT_STATUS
      - 0
