@@ -587,8 +587,55 @@ Assertions: valid and data held on every output until taken, queue offers held a
 take from a queue in the cold start cycle, output room kept, abort beats only for an open packet, no
 acceptance while closed, received messages of the right class and length.
 
-Later work: the AXI4 bridge. Classes 0 to 4 are never offered and never read, and every AXI output is held at
-zero. The stream message's deterministic flag and due time are sent as zero.
+The stream message's deterministic flag and due time are sent as zero until deterministic mode is built.
+
+AXI4 bridge
+~~~~~~~~~~~
+
+The subordinate port is ``ag_axi_sub`` with two ``ag_axi_track`` instances, one for reads and one for writes.
+The manager port is ``ag_axi_mgr``. Both keep the AXI fields in compact queue entries and build the messages
+at the queue outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Port
+     - Transmit queues
+     - Receive queues
+     - Other state
+   * - subordinate
+     - AW 2, AR 2, W 4 beats
+     - R 4 beats, B 4
+     - 32 + 32 trackers, 32 owed-W entries, R and B output registers
+   * - manager
+     - R 4 beats, B 4
+     - AW 4, AR 4, W 6 beats
+     - 8 owed-W bursts, AW, AR and W output registers, due counters
+
+A tracker holds the ID, length and beats given, and sits on two linked lists in flops. The age list (head,
+tail, next and previous pointers) keeps acceptance order and lets a transaction leave from the middle in one
+cycle. The ID list (head and tail flags and a next pointer) keeps request order per ID. A response beat is
+matched by comparing its ID with the 32 ID heads, of which at most one is valid. A new request finds the tail
+of its ID the same way. Neither list is searched. SLVERR completion walks the age list from its head, and the
+oldest transaction is always the head of its own ID, so abort beats and normal beats update the trackers
+through the same match.
+
+Trackers are updated when a beat is loaded into the R or B output register, not at the handshake. A loaded
+beat is already committed to the port, which lets the abort walk give one beat per cycle, and a beat that is
+on the port at a cold link-up completes unchanged.
+
+The owed-W queue of the subordinate holds the length and tracker of every write whose W beats are not all in,
+in AW order. ``s_axi_wready_o`` needs an entry, so a W beat never arrives ahead of its AW. The SLVERR B of an
+aborted write waits until its tracker is no longer at the head of this queue.
+
+The manager loads an AW into its output register and pushes the burst length into its owed-W queue in the same
+cycle. W beats load only for the burst at the head of that queue, so the first W beat shows one cycle after
+AWVALID at the earliest. At a cold link-up the input queues are flushed and the output registers kept. A fill
+flag then loads zero-strobe beats for the owed bursts, and a drain flag holds new AW and AR loads and drops
+responses until the due counters (AR and AW transfers less RLAST and B transfers) reach zero.
+
+Both ports wait ``RxBufRdLat`` cycles after a cold link-up, dropping messages picked before it.
 
 ag_regs
 -------
@@ -642,7 +689,7 @@ replay is built.
 Later work
 ----------
 
-Three parts of the requirements are not built:
+Two parts of the requirements are not built:
 
 - Replay (``ag_replay``): a 32-flit buffer in ``ag_ram_1p`` between the packer and the send path, the sequence
   check and nak on receive, nak words and header naks, ack coalescing, ``REPLAY_TIMEOUT``, the link-up expected
@@ -650,4 +697,3 @@ Three parts of the requirements are not built:
 - Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
   stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
   ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
-- The AXI4 bridge in ``ag_proto`` with 32 reads and 32 writes outstanding.

@@ -8,6 +8,9 @@ module ag_proto
     input logic cold_start_i,
     input logic stream_en_i,
     input logic coh_en_i,
+    input logic axi_en_i,
+    input link_state_e link_state_i,
+    input logic link_cold_i,
 
     // AXI4-STREAM IN
     input  logic         s_axis_tvalid_i,
@@ -30,16 +33,10 @@ module ag_proto
     // AG_ARB
     output logic [NumClasses-1:0] tx_valid_o,
     output msg_t [NumClasses-1:0] tx_msg_o,
-    // verilator lint_off UNUSEDSIGNAL
-    input logic [NumClasses-1:0] tx_ready_i,  // AXI class bits unused until the bridge exists
-    // verilator lint_on UNUSEDSIGNAL
+    input logic [NumClasses-1:0] tx_ready_i,
     output logic [NumClasses-1:0] rx_class_ready_o,
     input logic rx_valid_i,
     input msg_t rx_msg_i,
-
-    // verilator lint_off UNUSEDSIGNAL
-    // The AXI ports are placeholders until the bridge is built, so their inputs are not read.
-    input logic axi_en_i,
 
     // AXI4 SUBORDINATE (local manager to far die)
     input  logic         s_axi_awvalid_i,
@@ -122,7 +119,6 @@ module ag_proto
     input  logic [511:0] m_axi_rdata_i,
     input  logic [  1:0] m_axi_rresp_i,
     input  logic         m_axi_rlast_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // COHERENCE REQ IN AND OUT
     input  logic                   coh_req_tx_valid_i,
@@ -163,7 +159,11 @@ module ag_proto
     // EVENTS
     output logic [2:0] stream_drop_o,   // input beats dropped this cycle
     output logic       stream_abort_o,  // output packet ended by an abort beat
-    output logic [3:0] coh_lost_o       // coherence messages dropped this cycle
+    output logic [3:0] coh_lost_o,      // coherence messages dropped this cycle
+    output logic       axi_down_o,      // link down for good, subordinate answers SLVERR
+    output logic [1:0] axi_slverr_o,    // subordinate transactions completed with SLVERR
+    output logic       axi_wfill_o,     // manager W beat with zero strobes
+    output logic [3:0] axi_resp_drop_o  // manager R beats and B dropped
 );
 
   `include "ag_assert.svh"
@@ -179,49 +179,139 @@ module ag_proto
   // class field of the message head
   assign rx_class                       = msg_class_e'(rx_msg_i[ClassW-1:0]);
 
-  // AXI PORTS, LATER WORK: held idle
-  assign tx_valid_o[CLS_B:CLS_AW]       = '0;
-  assign tx_msg_o[CLS_B:CLS_AW]         = '0;
-  assign rx_class_ready_o[CLS_B:CLS_AW] = '0;
-  assign s_axi_awready_o                = '0;
-  assign s_axi_wready_o                 = '0;
-  assign s_axi_bvalid_o                 = '0;
-  assign s_axi_bid_o                    = '0;
-  assign s_axi_bresp_o                  = '0;
-  assign s_axi_arready_o                = '0;
-  assign s_axi_rvalid_o                 = '0;
-  assign s_axi_rid_o                    = '0;
-  assign s_axi_rdata_o                  = '0;
-  assign s_axi_rresp_o                  = '0;
-  assign s_axi_rlast_o                  = '0;
-  assign m_axi_awvalid_o                = '0;
-  assign m_axi_awid_o                   = '0;
-  assign m_axi_awaddr_o                 = '0;
-  assign m_axi_awlen_o                  = '0;
-  assign m_axi_awsize_o                 = '0;
-  assign m_axi_awburst_o                = '0;
-  assign m_axi_awlock_o                 = '0;
-  assign m_axi_awcache_o                = '0;
-  assign m_axi_awprot_o                 = '0;
-  assign m_axi_awqos_o                  = '0;
-  assign m_axi_awregion_o               = '0;
-  assign m_axi_wvalid_o                 = '0;
-  assign m_axi_wdata_o                  = '0;
-  assign m_axi_wstrb_o                  = '0;
-  assign m_axi_wlast_o                  = '0;
-  assign m_axi_bready_o                 = '0;
-  assign m_axi_arvalid_o                = '0;
-  assign m_axi_arid_o                   = '0;
-  assign m_axi_araddr_o                 = '0;
-  assign m_axi_arlen_o                  = '0;
-  assign m_axi_arsize_o                 = '0;
-  assign m_axi_arburst_o                = '0;
-  assign m_axi_arlock_o                 = '0;
-  assign m_axi_arcache_o                = '0;
-  assign m_axi_arprot_o                 = '0;
-  assign m_axi_arqos_o                  = '0;
-  assign m_axi_arregion_o               = '0;
-  assign m_axi_rready_o                 = '0;
+  // AXI4 SUBORDINATE
+  logic link_dead;
+
+  assign link_dead = !link_up_i
+                     && (link_state_i == LS_DISABLED || (link_state_i == LS_BACKOFF && link_cold_i));
+
+  ag_axi_sub u_axi_sub (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_up_i       (link_up_i),
+      .cold_start_i    (cold_start_i),
+      .dead_i          (link_dead),
+      .enable_i        (axi_en_i),
+      .s_axi_awvalid_i (s_axi_awvalid_i),
+      .s_axi_awready_o (s_axi_awready_o),
+      .s_axi_awid_i    (s_axi_awid_i),
+      .s_axi_awaddr_i  (s_axi_awaddr_i),
+      .s_axi_awlen_i   (s_axi_awlen_i),
+      .s_axi_awsize_i  (s_axi_awsize_i),
+      .s_axi_awburst_i (s_axi_awburst_i),
+      .s_axi_awlock_i  (s_axi_awlock_i),
+      .s_axi_awcache_i (s_axi_awcache_i),
+      .s_axi_awprot_i  (s_axi_awprot_i),
+      .s_axi_awqos_i   (s_axi_awqos_i),
+      .s_axi_awregion_i(s_axi_awregion_i),
+      .s_axi_wvalid_i  (s_axi_wvalid_i),
+      .s_axi_wready_o  (s_axi_wready_o),
+      .s_axi_wdata_i   (s_axi_wdata_i),
+      .s_axi_wstrb_i   (s_axi_wstrb_i),
+      .s_axi_wlast_i   (s_axi_wlast_i),
+      .s_axi_bvalid_o  (s_axi_bvalid_o),
+      .s_axi_bready_i  (s_axi_bready_i),
+      .s_axi_bid_o     (s_axi_bid_o),
+      .s_axi_bresp_o   (s_axi_bresp_o),
+      .s_axi_arvalid_i (s_axi_arvalid_i),
+      .s_axi_arready_o (s_axi_arready_o),
+      .s_axi_arid_i    (s_axi_arid_i),
+      .s_axi_araddr_i  (s_axi_araddr_i),
+      .s_axi_arlen_i   (s_axi_arlen_i),
+      .s_axi_arsize_i  (s_axi_arsize_i),
+      .s_axi_arburst_i (s_axi_arburst_i),
+      .s_axi_arlock_i  (s_axi_arlock_i),
+      .s_axi_arcache_i (s_axi_arcache_i),
+      .s_axi_arprot_i  (s_axi_arprot_i),
+      .s_axi_arqos_i   (s_axi_arqos_i),
+      .s_axi_arregion_i(s_axi_arregion_i),
+      .s_axi_rvalid_o  (s_axi_rvalid_o),
+      .s_axi_rready_i  (s_axi_rready_i),
+      .s_axi_rid_o     (s_axi_rid_o),
+      .s_axi_rdata_o   (s_axi_rdata_o),
+      .s_axi_rresp_o   (s_axi_rresp_o),
+      .s_axi_rlast_o   (s_axi_rlast_o),
+      .aw_valid_o      (tx_valid_o[CLS_AW]),
+      .aw_msg_o        (tx_msg_o[CLS_AW]),
+      .aw_ready_i      (tx_ready_i[CLS_AW]),
+      .w_valid_o       (tx_valid_o[CLS_W]),
+      .w_msg_o         (tx_msg_o[CLS_W]),
+      .w_ready_i       (tx_ready_i[CLS_W]),
+      .ar_valid_o      (tx_valid_o[CLS_AR]),
+      .ar_msg_o        (tx_msg_o[CLS_AR]),
+      .ar_ready_i      (tx_ready_i[CLS_AR]),
+      .r_class_ready_o (rx_class_ready_o[CLS_R]),
+      .r_valid_i       (rx_valid_i && rx_class == CLS_R),
+      .r_msg_i         (rx_msg_i),
+      .b_class_ready_o (rx_class_ready_o[CLS_B]),
+      .b_valid_i       (rx_valid_i && rx_class == CLS_B),
+      .b_msg_i         (rx_msg_i),
+      .down_o          (axi_down_o),
+      .slverr_o        (axi_slverr_o)
+  );
+
+  // AXI4 MANAGER
+  ag_axi_mgr u_axi_mgr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cold_start_i    (cold_start_i),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_awid_o    (m_axi_awid_o),
+      .m_axi_awaddr_o  (m_axi_awaddr_o),
+      .m_axi_awlen_o   (m_axi_awlen_o),
+      .m_axi_awsize_o  (m_axi_awsize_o),
+      .m_axi_awburst_o (m_axi_awburst_o),
+      .m_axi_awlock_o  (m_axi_awlock_o),
+      .m_axi_awcache_o (m_axi_awcache_o),
+      .m_axi_awprot_o  (m_axi_awprot_o),
+      .m_axi_awqos_o   (m_axi_awqos_o),
+      .m_axi_awregion_o(m_axi_awregion_o),
+      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_wdata_o   (m_axi_wdata_o),
+      .m_axi_wstrb_o   (m_axi_wstrb_o),
+      .m_axi_wlast_o   (m_axi_wlast_o),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_arid_o    (m_axi_arid_o),
+      .m_axi_araddr_o  (m_axi_araddr_o),
+      .m_axi_arlen_o   (m_axi_arlen_o),
+      .m_axi_arsize_o  (m_axi_arsize_o),
+      .m_axi_arburst_o (m_axi_arburst_o),
+      .m_axi_arlock_o  (m_axi_arlock_o),
+      .m_axi_arcache_o (m_axi_arcache_o),
+      .m_axi_arprot_o  (m_axi_arprot_o),
+      .m_axi_arqos_o   (m_axi_arqos_o),
+      .m_axi_arregion_o(m_axi_arregion_o),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .m_axi_rid_i     (m_axi_rid_i),
+      .m_axi_rdata_i   (m_axi_rdata_i),
+      .m_axi_rresp_i   (m_axi_rresp_i),
+      .m_axi_rlast_i   (m_axi_rlast_i),
+      .aw_class_ready_o(rx_class_ready_o[CLS_AW]),
+      .aw_valid_i      (rx_valid_i && rx_class == CLS_AW),
+      .aw_msg_i        (rx_msg_i),
+      .w_class_ready_o (rx_class_ready_o[CLS_W]),
+      .w_valid_i       (rx_valid_i && rx_class == CLS_W),
+      .w_msg_i         (rx_msg_i),
+      .ar_class_ready_o(rx_class_ready_o[CLS_AR]),
+      .ar_valid_i      (rx_valid_i && rx_class == CLS_AR),
+      .ar_msg_i        (rx_msg_i),
+      .r_valid_o       (tx_valid_o[CLS_R]),
+      .r_msg_o         (tx_msg_o[CLS_R]),
+      .r_ready_i       (tx_ready_i[CLS_R]),
+      .b_valid_o       (tx_valid_o[CLS_B]),
+      .b_msg_o         (tx_msg_o[CLS_B]),
+      .b_ready_i       (tx_ready_i[CLS_B]),
+      .wfill_o         (axi_wfill_o),
+      .resp_drop_o     (axi_resp_drop_o)
+  );
 
   // STREAM
   ag_stream #(
@@ -352,15 +442,7 @@ module ag_proto
   assign coh_lost_o = 4'(req_lost) + 4'(snp_lost) + 4'(rsp_lost);
 
   // ASSERTIONS
-  `AG_ASSERT(RxOnlyReadyClass,
-             rx_valid_i |-> rx_class inside {CLS_STREAM, CLS_CREQ, CLS_CSNP, CLS_CRSP})
-  logic axi_active;
-
-  assign axi_active = s_axi_awready_o || s_axi_wready_o || s_axi_arready_o || s_axi_bvalid_o
-                      || s_axi_rvalid_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o
-                      || m_axi_bready_o || m_axi_rready_o;
-
-  `AG_ASSERT(AxiIdle, !axi_active)
+  `AG_ASSERT(RxOnlyTrafficClass, rx_valid_i |-> 32'(rx_class) < NumClasses)
   `AG_ASSERT_KNOWN(TxValidKnown, tx_valid_o)
   `AG_ASSERT_KNOWN(RxReadyKnown, rx_class_ready_o)
 

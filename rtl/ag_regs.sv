@@ -44,6 +44,8 @@ module ag_regs
     output logic                       coh_en_o,
     input  logic [     RxBufAw:0]      rxbuf_used_i,
     input  logic                       rxbuf_overflow_i,
+    input  logic                       rx_locked_i,
+    input  logic                       axi_down_i,
 
     // EVENTS
     input logic                rx_crc_err_i,
@@ -51,6 +53,9 @@ module ag_regs
     input logic [         2:0] stream_drop_i,    // beats this cycle
     input logic                stream_abort_i,
     input logic [         3:0] coh_lost_i,       // messages this cycle
+    input logic [         1:0] axi_slverr_i,     // transactions this cycle
+    input logic                axi_wfill_i,
+    input logic [         3:0] axi_resp_drop_i,  // responses this cycle
 
     // TIME
     input logic [StampW-1:0] time_i
@@ -80,7 +85,7 @@ module ag_regs
   localparam int unsigned CntW = 32;
   localparam int unsigned MarkerCntW = 16;
   localparam int unsigned IncW = 4;
-  localparam int unsigned NumCnt = 7;
+  localparam int unsigned NumCnt = 10;
   localparam int unsigned CntCrc = 0;
   localparam int unsigned CntRetrain = 1;
   localparam int unsigned CntTrainFail = 2;
@@ -88,6 +93,9 @@ module ag_regs
   localparam int unsigned CntAborted = 4;
   localparam int unsigned CntCohLost = 5;
   localparam int unsigned CntSbDrop = 6;
+  localparam int unsigned CntAxiSlverr = 7;
+  localparam int unsigned CntAxiWfill = 8;
+  localparam int unsigned CntAxiRespDrop = 9;
 
   // REGISTER LAYOUTS
   typedef struct packed {
@@ -106,7 +114,10 @@ module ag_regs
   typedef struct packed {
     logic [7:0]  rsvd;
     logic [7:0]  rxbuf_used;
-    logic [5:0]  rsvd0;
+    logic [2:0]  rsvd0;
+    logic        synced;
+    logic        axi_down;
+    logic        locked;
     logic        credit_pending;
     logic        reversed;
     logic        cold;
@@ -116,7 +127,10 @@ module ag_regs
   } status_reg_t;
 
   typedef struct packed {
-    logic [25:0] rsvd;
+    logic [22:0] rsvd;
+    logic        det_min;
+    logic        det_refused;
+    logic        axi_abort;
     logic        coh_lost;
     logic        stream_abort;
     logic        stream_drop;
@@ -264,6 +278,8 @@ module ag_regs
     status_word.cold           = status_i.cold;
     status_word.reversed       = status_i.reversed;
     status_word.credit_pending = adv_pending != adv_q;
+    status_word.locked         = rx_locked_i;
+    status_word.axi_down       = axi_down_i;
     status_word.rxbuf_used     = rxbuf_used_i;
 
     mbox_word                  = '0;
@@ -321,6 +337,9 @@ module ag_regs
       RegCntAborted:    rd_data = cnt_q[CntAborted];
       RegCntCohLost:    rd_data = cnt_q[CntCohLost];
       RegCntSbDrop:     rd_data = cnt_q[CntSbDrop];
+      RegCntAxiSlverr:  rd_data = cnt_q[CntAxiSlverr];
+      RegCntAxiWfill:   rd_data = cnt_q[CntAxiWfill];
+      RegCntAxiRespDrop: rd_data = cnt_q[CntAxiRespDrop];
       RegTimeLo:        rd_data = time_i[31:0];
       RegTimeHi:        rd_data = time_hi_q;
       RegMboxTxLo:      rd_data = mbox_tx_lo_q;
@@ -510,6 +529,9 @@ module ag_regs
     cnt_inc[CntAborted]     = IncW'(stream_abort_i);
     cnt_inc[CntCohLost]     = coh_lost_i;
     cnt_inc[CntSbDrop]      = IncW'(sb_drop);
+    cnt_inc[CntAxiSlverr]   = IncW'(axi_slverr_i);
+    cnt_inc[CntAxiWfill]    = IncW'(axi_wfill_i);
+    cnt_inc[CntAxiRespDrop] = IncW'(axi_resp_drop_i);
 
     cnt_clear               = '0;
     cnt_clear[CntCrc]       = wr_en && paddr_i == RegCntCrc;
@@ -519,6 +541,9 @@ module ag_regs
     cnt_clear[CntAborted]   = wr_en && paddr_i == RegCntAborted;
     cnt_clear[CntCohLost]   = wr_en && paddr_i == RegCntCohLost;
     cnt_clear[CntSbDrop]    = wr_en && paddr_i == RegCntSbDrop;
+    cnt_clear[CntAxiSlverr] = wr_en && paddr_i == RegCntAxiSlverr;
+    cnt_clear[CntAxiWfill]  = wr_en && paddr_i == RegCntAxiWfill;
+    cnt_clear[CntAxiRespDrop] = wr_en && paddr_i == RegCntAxiRespDrop;
 
     for (int unsigned p = 0; p < NumLanes; p++) begin
       marker_clear[p] = wr_en && paddr_i == RegCntMarker0 + 12'(4 * p);
@@ -559,6 +584,7 @@ module ag_regs
     err_set.stream_drop    = stream_drop_i != '0;
     err_set.stream_abort   = stream_abort_i;
     err_set.coh_lost       = coh_lost_i != '0;
+    err_set.axi_abort      = axi_slverr_i != '0 || axi_wfill_i || axi_resp_drop_i != '0;
 
     int_set                = '0;
     int_set.link_up        = status_i.up && !up_q;

@@ -4,6 +4,9 @@ rtl/ag_rst_sync.sv
 rtl/ag_ram_1p.sv
 rtl/ag_ram_1r1w.sv
 rtl/ag_msg_fifo.sv
+rtl/ag_axi_track.sv
+rtl/ag_axi_sub.sv
+rtl/ag_axi_mgr.sv
 rtl/ag_stream.sv
 rtl/ag_coh_class.sv
 rtl/ag_proto.sv

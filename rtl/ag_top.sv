@@ -294,6 +294,10 @@ module ag_top
   logic             [           2:0]               stream_drop;
   logic                                            stream_abort;
   logic             [           3:0]               coh_lost;
+  logic                                            axi_down;
+  logic             [           1:0]               axi_slverr;
+  logic                                            axi_wfill;
+  logic             [           3:0]               axi_resp_drop;
 
   // UNITS
   ag_regs u_regs (
@@ -329,11 +333,16 @@ module ag_top
       .coh_en_o           (coh_en),
       .rxbuf_used_i       (rxbuf_used),
       .rxbuf_overflow_i   (rxbuf_overflow),
+      .rx_locked_i        (rx_locked),
+      .axi_down_i         (axi_down),
       .rx_crc_err_i       (rx_crc_err),
       .rx_marker_err_i    (rx_marker_err),
       .stream_drop_i      (stream_drop),
       .stream_abort_i     (stream_abort),
       .coh_lost_i         (coh_lost),
+      .axi_slverr_i       (axi_slverr),
+      .axi_wfill_i        (axi_wfill),
+      .axi_resp_drop_i    (axi_resp_drop),
       .time_i             (time_o)
   );
 
@@ -499,6 +508,8 @@ module ag_top
       .cold_start_i         (cold_start),
       .stream_en_i          (stream_en),
       .coh_en_i             (coh_en),
+      .link_state_i         (train_status.state),
+      .link_cold_i          (train_status.cold),
       .s_axis_tvalid_i      (s_axis_tvalid_i),
       .s_axis_tready_o      (s_axis_tready_o),
       .s_axis_tdata_i       (s_axis_tdata_i),
@@ -630,7 +641,11 @@ module ag_top
       .coh_rsp_rx_data_o    (coh_rsp_rx_data_o),
       .stream_drop_o        (stream_drop),
       .stream_abort_o       (stream_abort),
-      .coh_lost_o           (coh_lost)
+      .coh_lost_o           (coh_lost),
+      .axi_down_o           (axi_down),
+      .axi_slverr_o         (axi_slverr),
+      .axi_wfill_o          (axi_wfill),
+      .axi_resp_drop_o      (axi_resp_drop)
   );
 
   // ASSERTIONS

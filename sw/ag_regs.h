@@ -39,6 +39,9 @@
 #define AG_REG_CNT_COH_LOST     0x124u
 #define AG_REG_CNT_SB_DROP      0x128u
 #define AG_REG_CNT_MARKER(p)    (0x140u + 4u * (uint32_t)(p))
+#define AG_REG_CNT_AXI_SLVERR   0x188u
+#define AG_REG_CNT_AXI_WFILL    0x18Cu
+#define AG_REG_CNT_AXI_RESP_DROP 0x190u
 #define AG_REG_TIME_LO          0x200u
 #define AG_REG_TIME_HI          0x204u
 #define AG_REG_MBOX_TX_LO       0x210u
@@ -59,6 +62,7 @@
 #define AG_CTRL_MAX_WIDTH_MASK  (3u << 2)
 #define AG_CTRL_DET_MODE        (1u << 4)
 #define AG_CTRL_TIME_MASTER     (1u << 5)
+#define AG_CTRL_SYNC            (1u << 6)
 #define AG_CTRL_AXI_EN          (1u << 8)
 #define AG_CTRL_STREAM_EN       (1u << 9)
 #define AG_CTRL_COH_EN          (1u << 10)
@@ -76,6 +80,9 @@
 #define AG_STATUS_COLD          (1u << 7)
 #define AG_STATUS_REVERSED      (1u << 8)
 #define AG_STATUS_CREDIT_PEND   (1u << 9)
+#define AG_STATUS_LOCKED        (1u << 10)
+#define AG_STATUS_AXI_DOWN      (1u << 11)
+#define AG_STATUS_SYNCED        (1u << 12)
 #define AG_STATUS_RXBUF_SHIFT   16u
 #define AG_STATUS_RXBUF_MASK    (0xFFu << 16)
 
@@ -101,6 +108,9 @@
 #define AG_ERR_STREAM_DROP      (1u << 3)
 #define AG_ERR_STREAM_ABORT     (1u << 4)
 #define AG_ERR_COH_LOST         (1u << 5)
+#define AG_ERR_AXI_ABORT        (1u << 6)
+#define AG_ERR_DET_REFUSED      (1u << 7)
+#define AG_ERR_DET_MIN          (1u << 8)
 
 /* INT_STATUS (write one to clear) and INT_ENABLE */
 #define AG_INT_LINK_UP          (1u << 0)
