@@ -135,6 +135,7 @@ class tb_axi_txn;
   bit cold;                        // a cold link-up may end it with SLVERR
   bit dropped;                     // its own die was reset, it never completes
   bit failed;                      // SLVERR seen
+  bit tracked_at_reset;            // outstanding when the far die was reset
   longint unsigned accepted_at;
   longint unsigned aw_at;          // cycle of the AW transfer on the subordinate port
 
@@ -162,6 +163,8 @@ class tb_axi_model;
   tb_axi_txn r_slverr_open[NumDirs]; // read whose SLVERR beats are running
   tb_axi_image shadow[NumDirs];
   int unsigned next_serial;
+  bit r_slverr_seen[NumDirs];        // SLVERR completions have begun since the last far reset
+  bit b_slverr_seen[NumDirs];
 
   // figures per direction
   int unsigned reads_ok[NumDirs];
@@ -180,6 +183,8 @@ class tb_axi_model;
     for (int d = 0; d < NumDirs; d++) begin
       shadow[d] = new();
       r_slverr_open[d] = null;
+      r_slverr_seen[d] = 0;
+      b_slverr_seen[d] = 0;
       reads_ok[d] = 0;
       writes_ok[d] = 0;
       reads_err[d] = 0;
@@ -199,10 +204,13 @@ class tb_axi_model;
 
   // SUBORDINATE PORT, REQUESTS
   function void sub_aw(input int unsigned dir, input tb_axi_txn txn, input longint unsigned now);
-    foreach (wr_out[dir][k])
-      if (wr_out[dir][k].failed)
-        tb_error($sformatf("%s: AW accepted while write %0d is still being completed with SLVERR", tag(dir),
-                           wr_out[dir][k].serial));
+    if (b_slverr_seen[dir])
+      foreach (wr_out[dir][k])
+        if (wr_out[dir][k].tracked_at_reset) begin
+          tb_error($sformatf("%s: AW accepted before write %0d, tracked at the cold link-up, got its B", tag(dir),
+                             wr_out[dir][k].serial));
+          break;
+        end
     txn.serial = next_serial++;
     txn.accepted = 1;
     txn.accepted_at = now;
@@ -229,10 +237,13 @@ class tb_axi_model;
     logic [63:0] at;
     logic [511:0] data;
     logic [63:0] known;
-    foreach (rd_out[dir][k])
-      if (rd_out[dir][k].failed)
-        tb_error($sformatf("%s: AR accepted while read %0d is still being completed with SLVERR", tag(dir),
-                           rd_out[dir][k].serial));
+    if (r_slverr_seen[dir])
+      foreach (rd_out[dir][k])
+        if (rd_out[dir][k].tracked_at_reset) begin
+          tb_error($sformatf("%s: AR accepted before read %0d, tracked at the cold link-up, got its last beat",
+                             tag(dir), rd_out[dir][k].serial));
+          break;
+        end
     txn.serial = next_serial++;
     txn.accepted = 1;
     txn.accepted_at = now;
@@ -310,6 +321,7 @@ class tb_axi_model;
       end
       if (data !== '0) tb_error($sformatf("%s: SLVERR beat of %s with RDATA not zero", tag(dir), txn.show()));
       r_slverr_open[dir] = last ? null : txn;
+      r_slverr_seen[dir] = 1;
     end else begin
       if (txn.failed)
         tb_error($sformatf("%s: resp %0d after SLVERR beats in %s", tag(dir), resp, txn.show()));
@@ -358,6 +370,7 @@ class tb_axi_model;
           break;
         end
       txn.failed = 1;
+      b_slverr_seen[dir] = 1;
       writes_slverr[dir]++;
     end else if (resp !== txn.resp) begin
       tb_error($sformatf("%s: BRESP %0d for %s, memory gives %0d", tag(dir), resp, txn.show(), txn.resp));
@@ -500,8 +513,16 @@ class tb_axi_model;
     // the peer's requests toward this die: lost here, ended with SLVERR there
     foreach (aw_q[peer][k]) aw_q[peer][k].cold = 1;
     foreach (ar_q[peer][k]) ar_q[peer][k].cold = 1;
-    foreach (wr_out[peer][k]) wr_out[peer][k].cold = 1;
-    foreach (rd_out[peer][k]) rd_out[peer][k].cold = 1;
+    foreach (wr_out[peer][k]) begin
+      wr_out[peer][k].cold = 1;
+      wr_out[peer][k].tracked_at_reset = 1;
+    end
+    foreach (rd_out[peer][k]) begin
+      rd_out[peer][k].cold = 1;
+      rd_out[peer][k].tracked_at_reset = 1;
+    end
+    r_slverr_seen[peer] = 0;
+    b_slverr_seen[peer] = 0;
     w_pair[peer].delete();
   endfunction
 

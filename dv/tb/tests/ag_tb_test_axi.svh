@@ -1,7 +1,4 @@
 // AXI HELPERS
-localparam logic [11:0] RegCntAxiSlvErr = 12'h188;
-localparam logic [11:0] RegCntAxiWFill = 12'h18C;
-localparam logic [11:0] RegCntAxiRespDrop = 12'h190;
 localparam int unsigned StatusCreditPending = 9;
 localparam int unsigned ErrAxiAbort = 6;
 localparam real RateTableBeats = 0.75;  // five-slot messages per cycle at x16, three per flit
@@ -71,11 +68,11 @@ endfunction
 task automatic axi_counter_check();
   logic [31:0] value;
   for (int d = 0; d < NumDies; d++) begin
-    reg_read(d, RegCntAxiSlvErr, value);
+    reg_read(d, RegCntAxiSlverr, value);
     if (value != axi_model.reads_slverr[d] + axi_model.writes_slverr[d])
       tb_error($sformatf("die %s: CNT_AXI_SLVERR %0d, %0d SLVERR completions seen on its subordinate port",
                          die_name(d), value, axi_model.reads_slverr[d] + axi_model.writes_slverr[d]));
-    reg_read(d, RegCntAxiWFill, value);
+    reg_read(d, RegCntAxiWfill, value);
     if (value != axi_model.w_fill[1-d])
       tb_error($sformatf("die %s: CNT_AXI_WFILL %0d, %0d fill beats seen by its memory", die_name(d), value,
                          axi_model.w_fill[1-d]));
@@ -296,7 +293,7 @@ task automatic test_axi_peer_reset();
   if (axi_model.reads_slverr[0] != reads_open || axi_model.writes_slverr[0] != writes_open)
     tb_error($sformatf("die A: %0d reads and %0d writes ended with SLVERR, %0d and %0d were open",
                        axi_model.reads_slverr[0], axi_model.writes_slverr[0], reads_open, writes_open));
-  reg_read(DieA, RegCntAxiSlvErr, slverr_count);
+  reg_read(DieA, RegCntAxiSlverr, slverr_count);
   reg_read(DieA, RegErrStatus, err_status);
   if (!err_status[ErrAxiAbort]) tb_error($sformatf("die A: ERR_STATUS %08h without axi_abort", err_status));
 
@@ -362,7 +359,7 @@ task automatic test_axi_s1();
   axi_enable(1, 1);
   repeat (6000) @(posedge clk);
   axi_drain(40000);
-  reg_read(DieB, RegCntAxiWFill, fills);
+  reg_read(DieB, RegCntAxiWfill, fills);
   if (axi_model.w_fill[0] == 0) tb_error("die B's memory saw no fill beat after the reset of die A");
   if (axi_done(0) < done_before + 100)
     tb_error($sformatf("A>B axi: %0d transactions completed after the cold link-up", axi_done(0) - done_before));

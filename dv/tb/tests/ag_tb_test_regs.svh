@@ -31,8 +31,8 @@ function automatic void reset_table(output reg_expect_t table_out[$]);
   for (int c = 0; c < NumClasses; c++) table_out.push_back('{RegCredit0 + 12'(4 * c), 32'h5C04_5C04, '1});
   for (logic [11:0] a = RegCntCrc; a <= RegCntSbDrop; a += 4) table_out.push_back('{a, 32'h0, '1});
   for (int p = 0; p < NumLanes; p++) table_out.push_back('{RegCntMarker0 + 12'(4 * p), 32'h0, '1});
-  table_out.push_back('{RegCntAxiSlvErr, 32'h0, '1});
-  table_out.push_back('{RegCntAxiWFill, 32'h0, '1});
+  table_out.push_back('{RegCntAxiSlverr, 32'h0, '1});
+  table_out.push_back('{RegCntAxiWfill, 32'h0, '1});
   table_out.push_back('{RegCntAxiRespDrop, 32'h0, '1});
   table_out.push_back('{RegTimeHi, 32'h0, '1});
   table_out.push_back('{RegMboxTxLo, 32'h0, '1});
@@ -78,8 +78,8 @@ task automatic time_read_check(input int unsigned die);
     reg_read(die, RegTimeLo, low);
     begin
       @(posedge clk);
-      while (!((die == DieA) ? (g_die[0].psel && g_die[0].penable && g_die[0].pready) :
-                               (g_die[1].psel && g_die[1].penable && g_die[1].pready)))
+      while (!((die == DieA) ? (g_die[0].psel && g_die[0].penable && g_die[0].pready && g_die[0].paddr == RegTimeLo) :
+                               (g_die[1].psel && g_die[1].penable && g_die[1].pready && g_die[1].paddr == RegTimeLo)))
         @(posedge clk);
       at_completion = (die == DieA) ? g_die[0].time_now : g_die[1].time_now;
     end
