@@ -163,6 +163,7 @@ class tb_axi_model;
   tb_axi_txn r_slverr_open[NumDirs]; // read whose SLVERR beats are running
   tb_axi_image shadow[NumDirs];
   int unsigned next_serial;
+  bit trace;
   bit r_slverr_seen[NumDirs];        // SLVERR completions have begun since the last far reset
   bit b_slverr_seen[NumDirs];
 
@@ -180,6 +181,7 @@ class tb_axi_model;
 
   function new();
     next_serial = 0;
+    trace = $test$plusargs("axi_trace");
     for (int d = 0; d < NumDirs; d++) begin
       shadow[d] = new();
       r_slverr_open[d] = null;
@@ -219,6 +221,7 @@ class tb_axi_model;
     txn.resp = txn.lock ? AxiOkay : axi_mem_resp(txn.addr);
     aw_q[dir].push_back(txn);
     wr_out[dir].push_back(txn);
+    if (trace) $display("%0t %s: AW accepted %s cold=%0b", $time, tag(dir), txn.show(), txn.cold);
   endfunction
 
   function void sub_w(input int unsigned dir, input tb_axi_txn txn, input logic last, input longint unsigned now);
@@ -265,6 +268,7 @@ class tb_axi_model;
     end
     ar_q[dir].push_back(txn);
     rd_out[dir].push_back(txn);
+    if (trace) $display("%0t %s: AR accepted %s cold=%0b", $time, tag(dir), txn.show(), txn.cold);
   endfunction
 
   // SUBORDINATE PORT, RESPONSES
@@ -405,6 +409,9 @@ class tb_axi_model;
     tb_axi_txn pending[$];
     int found;
     tb_axi_txn txn;
+    if (trace)
+      $display("%0t %s: %s shown id=%02h addr=%016h len=%0d size=%0d burst=%0d", $time, tag(dir), write ? "AW" : "AR",
+               id, addr, len, size, burst);
     pending = write ? aw_q[dir] : ar_q[dir];
     found = -1;
     foreach (pending[k]) begin
@@ -421,9 +428,10 @@ class tb_axi_model;
       return null;
     end
     txn = pending[found];
-    pending = pending[found+1:$];
-    if (write) aw_q[dir] = pending;
-    else ar_q[dir] = pending;
+    for (int k = 0; k <= found; k++) begin
+      if (write) void'(aw_q[dir].pop_front());
+      else void'(ar_q[dir].pop_front());
+    end
     return txn;
   endfunction
 

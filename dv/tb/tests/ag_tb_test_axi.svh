@@ -328,9 +328,10 @@ task automatic test_axi_s1();
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
   g_die[1].u_axi_mem.hold_aw = 1;
   g_die[1].u_axi_mem.early_w = 1;
-  g_die[1].u_axi_mem.w_ready_pct = 30;
   g_die[0].u_axi_mgr.read_pct = 0;
   g_die[0].u_axi_mgr.issue_pct = 50;
+  // W beats trickle in, so the reset cuts a burst that the memory has begun to take
+  g_die[0].u_axi_mgr.valid_pct = 10;
   g_die[0].u_axi_mgr.min_len = 6;
   g_die[0].u_axi_mgr.max_len = 12;
   g_die[0].u_axi_mgr.fixed_pct = 0;
@@ -348,7 +349,7 @@ task automatic test_axi_s1();
   wait_link_up(200000, relink);
   repeat (300) @(posedge clk);
   g_die[1].u_axi_mem.hold_aw = 0;
-  g_die[1].u_axi_mem.w_ready_pct = 70;
+  g_die[0].u_axi_mgr.valid_pct = 80;
   repeat (500) @(posedge clk);
 
   // writes and reads over the same windows must now pair and read back right
@@ -420,11 +421,13 @@ task automatic test_axi_credit();
   reg_write(DieB, RegPool, 32'(NewPool));
   credit_expect(DieB, NewReserved, NewCap, NewPool, int'(DefReserved), int'(DefCap), 92, 1, "written while up");
 
-  // a warm retrain keeps the advertised values
+  // a warm retrain keeps the advertised values; AXI is stopped first because lost flits are not replayed yet
+  axi_drain(40000);
   model.warm_retrain(cycle);
   reg_write(DieB, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b1));
   wait_link_down(DieB, 20000);
   wait_link_up(200000, relink);
+  axi_enable(1, 1);
   repeat (2000) @(posedge clk);
   rxbuf_used(DieB, used_retrain);
   credit_expect(DieB, NewReserved, NewCap, NewPool, int'(DefReserved), int'(DefCap), 92, 1, "after the warm retrain");
@@ -437,11 +440,13 @@ task automatic test_axi_credit();
   g_die[1].g_coh[2].u_sink.ready_pct = 100;
   axi_drain(40000);
   drain(20000);
+  link_disabled[DieB] = 1;
   reg_write(DieB, RegCtrl, ctrl_value(1'b0, WIDTH_X16, 1'b0));
   repeat (100) @(posedge clk);
   reg_write(DieB, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
   wait_link_down(DieA, 20000);
   wait_link_up(200000, relink);
+  link_disabled[DieB] = 0;
   credit_expect(DieB, NewReserved, NewCap, NewPool, NewReserved, NewCap, NewPool, 0, "after the cold link-up");
 
   // the stalled response class may now hold exactly its reservation and cap
@@ -471,6 +476,8 @@ endtask
 task automatic test_axi_goodput();
   int unsigned start_data[NumDirs];
   int unsigned start_small;
+  int unsigned start_flits[3];
+  int unsigned start_link;
   longint unsigned start;
   real rate[NumDirs];
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
@@ -497,12 +504,16 @@ task automatic test_axi_goodput();
   start_data[0] = delivered(0, ChStream) + axi_model.w_far[0];
   start_data[1] = delivered(1, ChStream) + axi_model.r_beats[0];
   start_small = g_die[1].u_axi_mem.aw_taken + g_die[1].u_axi_mem.ar_taken;
+  for (int k = 0; k < 3; k++) start_flits[k] = u_mon_ab.kinds[k];
+  start_link = u_mon_ab.msgs_class[CLS_LINK];
   repeat (8000) @(posedge clk);
   rate[0] = real'(delivered(0, ChStream) + axi_model.w_far[0] - start_data[0]) / real'(cycle - start);
   rate[1] = real'(delivered(1, ChStream) + axi_model.r_beats[0] - start_data[1]) / real'(cycle - start);
   figures = $sformatf({"A>B five-slot=%.3f/cycle B>A five-slot=%.3f/cycle table=%.3f one-slot requests=%0d ",
-                       "stream A>B=%0d B>A=%0d %s"}, rate[0], rate[1], RateTableBeats,
-                      g_die[1].u_axi_mem.aw_taken + g_die[1].u_axi_mem.ar_taken - start_small,
+                       "A>B flits payload=%0d idle=%0d control=%0d link_msgs=%0d stream A>B=%0d B>A=%0d %s"}, rate[0],
+                      rate[1], RateTableBeats, g_die[1].u_axi_mem.aw_taken + g_die[1].u_axi_mem.ar_taken - start_small,
+                      u_mon_ab.kinds[0] - start_flits[0], u_mon_ab.kinds[1] - start_flits[1],
+                      u_mon_ab.kinds[2] - start_flits[2], u_mon_ab.msgs_class[CLS_LINK] - start_link,
                       delivered(0, ChStream), delivered(1, ChStream), axi_figures());
   for (int d = 0; d < NumDirs; d++)
     if (rate[d] < 0.95 * RateTableBeats)
