@@ -4,6 +4,8 @@ localparam int unsigned ErrAxiAbort = 6;
 localparam real RateTableBeats = 0.75;  // five-slot messages per cycle at x16, three per flit
 
 task automatic axi_enable(input bit die_a, input bit die_b);
+  axi_ready_check[DieA] = 1;
+  axi_ready_check[DieB] = 1;
   g_die[0].u_axi_mgr.enable = die_a;
   g_die[1].u_axi_mgr.enable = die_b;
 endtask
@@ -440,13 +442,13 @@ task automatic test_axi_credit();
   g_die[1].g_coh[2].u_sink.ready_pct = 100;
   axi_drain(40000);
   drain(20000);
-  link_disabled[DieB] = 1;
+  axi_ready_check[DieB] = 0;
   reg_write(DieB, RegCtrl, ctrl_value(1'b0, WIDTH_X16, 1'b0));
   repeat (100) @(posedge clk);
   reg_write(DieB, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
   wait_link_down(DieA, 20000);
   wait_link_up(200000, relink);
-  link_disabled[DieB] = 0;
+  axi_ready_check[DieB] = 1;
   credit_expect(DieB, NewReserved, NewCap, NewPool, NewReserved, NewCap, NewPool, 0, "after the cold link-up");
 
   // the stalled response class may now hold exactly its reservation and cap

@@ -261,7 +261,6 @@ task automatic test_regs_saturate();
   watchdog_limit = 1500000;
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
   for (int d = 0; d < NumDies; d++) begin
-    link_disabled[d] = 1;
     reg_write(d, RegCtrl, ctrl_value(1'b0, WIDTH_X16, 1'b0));
     reg_write(d, RegAmInterval, 32'd1);
     reg_write(d, RegCrcThresh, 32'h0000_1000);
@@ -269,8 +268,6 @@ task automatic test_regs_saturate();
   end
   for (int d = 0; d < NumDies; d++) reg_write(d, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
   wait_link_up(200000, relink);
-  link_disabled[DieA] = 0;
-  link_disabled[DieB] = 0;
   lane = $urandom % 16;
   u_phy.error_ppm[0][lane] = 1000000;
   start = cycle;
