@@ -164,6 +164,7 @@ class tb_axi_model;
   tb_axi_image shadow[NumDirs];
   int unsigned next_serial;
   bit trace;
+  bit force_cold[NumDirs];           // the link is down for good, so every new request ends with SLVERR
   bit r_slverr_seen[NumDirs];        // SLVERR completions have begun since the last far reset
   bit b_slverr_seen[NumDirs];
 
@@ -187,6 +188,7 @@ class tb_axi_model;
       r_slverr_open[d] = null;
       r_slverr_seen[d] = 0;
       b_slverr_seen[d] = 0;
+      force_cold[d] = 0;
       reads_ok[d] = 0;
       writes_ok[d] = 0;
       reads_err[d] = 0;
@@ -217,7 +219,7 @@ class tb_axi_model;
     txn.accepted = 1;
     txn.accepted_at = now;
     txn.aw_at = now;
-    txn.cold = model.drop_accepts[dir];
+    txn.cold = model.drop_accepts[dir] || force_cold[dir];
     txn.resp = txn.lock ? AxiOkay : axi_mem_resp(txn.addr);
     aw_q[dir].push_back(txn);
     wr_out[dir].push_back(txn);
@@ -250,7 +252,7 @@ class tb_axi_model;
     txn.serial = next_serial++;
     txn.accepted = 1;
     txn.accepted_at = now;
-    txn.cold = model.drop_accepts[dir];
+    txn.cold = model.drop_accepts[dir] || force_cold[dir];
     txn.resp = txn.lock ? AxiOkay : axi_mem_resp(txn.addr);
     for (int b = 0; b <= int'(txn.len); b++) begin
       lanes = axi_beat_lanes(txn.addr, txn.size, txn.len, txn.burst, b);
@@ -532,6 +534,21 @@ class tb_axi_model;
     r_slverr_seen[peer] = 0;
     b_slverr_seen[peer] = 0;
     w_pair[peer].delete();
+  endfunction
+
+  // Link enable cleared: both dies will meet at a cold link-up, and the die that cleared it is down for good
+  // at once. Nothing is reset, so the manager ports keep what they have shown. New requests taken while down
+  // for good are answered in acceptance order behind the tracked ones, so they are not held back here.
+  function void link_disabled(input int unsigned die);
+    for (int d = 0; d < NumDirs; d++) begin
+      foreach (aw_q[d][k]) aw_q[d][k].cold = 1;
+      foreach (ar_q[d][k]) ar_q[d][k].cold = 1;
+      foreach (wr_out[d][k]) wr_out[d][k].cold = 1;
+      foreach (rd_out[d][k]) rd_out[d][k].cold = 1;
+      r_slverr_seen[d] = 0;
+      b_slverr_seen[d] = 0;
+      force_cold[d] = 1;
+    end
   endfunction
 
   // END CHECKS

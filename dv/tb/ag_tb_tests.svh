@@ -479,6 +479,7 @@ class ag_tb_tests;
       "axi_goodput":     test_axi_goodput();
       "axi_reset_a":     test_axi_die_reset(DieA);
       "axi_reset_b":     test_axi_die_reset(DieB);
+      "axi_link_down":   test_axi_link_down();
       "regs":            test_regs();
       "regs_saturate":   test_regs_saturate();
 

@@ -1,6 +1,7 @@
 // AXI HELPERS
 localparam int unsigned StatusCreditPending = 9;
 localparam int unsigned ErrAxiAbort = 6;
+localparam int unsigned StatusAxiDown = 11;
 localparam real RateTableBeats = 0.75;  // five-slot messages per cycle at x16, three per flit
 
 task automatic axi_enable(input bit die_a, input bit die_b);
@@ -560,4 +561,73 @@ task automatic test_axi_die_reset(input int unsigned die);
   health_check(0);
   figures = $sformatf("die=%s relink=%0d lost_txns=%0d %s %s %s", die_name(die), relink, axi_model.lost_txns[die],
                       axi_figures(), traffic_figures(), phy_figures());
+endtask
+
+// LINK DOWN FOR GOOD
+// Die A clears CTRL.link_en with reads and writes of its own open. They end with SLVERR at once, and requests
+// taken while the link stays down are answered with SLVERR as well. After the link is enabled again both dies
+// come up cold and traffic runs normally.
+task automatic test_axi_link_down();
+  logic [31:0] value;
+  longint unsigned start;
+  longint unsigned relink;
+  int unsigned open_at_disable;
+  int unsigned slverr_at_disable;
+  int unsigned ok_at_disable;
+  int unsigned answered_down;
+  int unsigned done_before;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  g_die[1].u_axi_mem.delay_min = 300;
+  g_die[1].u_axi_mem.delay_max = 900;
+  axi_enable(1, 0);
+  repeat (2000) @(posedge clk);
+  open_at_disable = axi_model.outstanding(0);
+
+  // down for good: requests are taken and answered with SLVERR
+  axi_ready_check[DieA] = 0;
+  axi_ready_check[DieB] = 0;
+  axi_model.link_disabled(DieA);
+  ok_at_disable = axi_done(0);
+  reg_write(DieA, RegCtrl, ctrl_value(1'b0, WIDTH_X16, 1'b0));
+  slverr_at_disable = axi_model.reads_slverr[0] + axi_model.writes_slverr[0];
+  reg_read(DieA, RegStatus, value);
+  if (!value[StatusAxiDown] || value[StatusStateLsb+:4] != 4'(LS_DISABLED))
+    tb_error($sformatf("die A: STATUS %08h after clearing link_en, expected disabled with axi_down", value));
+  repeat (20) @(posedge clk);
+  reg_read(DieA, RegStatus, value);
+  if (!value[StatusAxiDown])
+    tb_error($sformatf("die A: STATUS %08h 20 cycles after clearing link_en, expected axi_down", value));
+  repeat (3000) @(posedge clk);
+  answered_down = axi_model.reads_slverr[0] + axi_model.writes_slverr[0] - slverr_at_disable;
+  if (axi_model.reads_slverr[0] + axi_model.writes_slverr[0] < open_at_disable + 20)
+    tb_error($sformatf("die A: %0d SLVERR completions while down for good, %0d were open and new requests came",
+                       axi_model.reads_slverr[0] + axi_model.writes_slverr[0], open_at_disable));
+  if (axi_done(0) > ok_at_disable + 1)
+    tb_error($sformatf("die A: %0d transactions completed normally while the link was down for good",
+                       axi_done(0) - ok_at_disable));
+  g_die[0].u_axi_mgr.enable = 0;
+  start = cycle;
+  while (axi_model.outstanding(0) != 0 && cycle - start < 20000) @(posedge clk);
+  if (axi_model.outstanding(0) != 0)
+    tb_error($sformatf("die A: %0d transactions still open while down for good", axi_model.outstanding(0)));
+
+  // enabled again: a cold link-up, then normal service
+  reg_write(DieA, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
+  wait_link_up(200000, relink);
+  axi_model.force_cold[0] = 0;
+  axi_model.force_cold[1] = 0;
+  reg_read(DieA, RegStatus, value);
+  if (value[StatusAxiDown]) tb_error($sformatf("die A: STATUS %08h with axi_down after the link-up", value));
+  g_die[1].u_axi_mem.delay_min = 2;
+  g_die[1].u_axi_mem.delay_max = 40;
+  done_before = axi_done(0) + axi_done(1);
+  axi_enable(1, 1);
+  repeat (4000) @(posedge clk);
+  axi_drain(40000);
+  if (axi_done(0) + axi_done(1) < done_before + 200)
+    tb_error($sformatf("axi: %0d transactions completed after the link came back", axi_done(0) + axi_done(1) - done_before));
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("open_at_disable=%0d answered_while_down=%0d relink=%0d after=%0d %s", open_at_disable,
+                      answered_down, relink, axi_done(0) + axi_done(1) - done_before, axi_figures());
 endtask
