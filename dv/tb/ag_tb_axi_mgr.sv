@@ -80,6 +80,7 @@ module ag_tb_axi_mgr
   int unsigned b_taken;
   int unsigned reads_open_max;
   int unsigned writes_open_max;
+  int unsigned first_offers;     // reads and writes shown in the first cycle after a reset
 
   longint unsigned now;
   tb_axi_txn live[$];            // made and not yet completed, for address conflicts
@@ -124,6 +125,7 @@ module ag_tb_axi_mgr
     b_taken = 0;
     reads_open_max = 0;
     writes_open_max = 0;
+    first_offers = 0;
     now = 0;
     w_beat = 0;
     was_in_reset = 0;
@@ -334,6 +336,7 @@ module ag_tb_axi_mgr
           live.push_back(txn);
           ar_pend.push_back(txn);
           issued_reads++;
+          first_offers++;
         end
         txn = make_txn(1);
         if (txn != null) begin
@@ -341,6 +344,7 @@ module ag_tb_axi_mgr
           aw_pend.push_back(txn);
           w_pend.push_back(txn);
           issued_writes++;
+          first_offers++;
         end
       end else if (enable && $urandom % 100 < issue_pct) begin
         if ($urandom % 100 < read_pct) begin

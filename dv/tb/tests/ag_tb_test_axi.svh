@@ -531,6 +531,7 @@ endtask
 // port checks hold every ready low until the logic behind it is out of reset and the link is up.
 task automatic test_axi_die_reset(input int unsigned die);
   int unsigned peer;
+  int unsigned first_offers;
   int unsigned baseline[NumDirs];
   logic [31:0] aborted[NumDies];
   longint unsigned relink;
@@ -540,7 +541,13 @@ task automatic test_axi_die_reset(input int unsigned die);
   traffic(1, 1, 80, 70, 50, 0);
   axi_enable(1, 1);
   repeat (3000 + $urandom % 500) @(posedge clk);
+  traffic(1, 1, 100, 70, 50, 0);
   reset_die(die, 20 + $urandom % 20);
+  traffic(1, 1, 80, 70, 50, 0);
+  first_offers = (die == DieA) ? g_die[0].u_axi_mgr.first_offers : g_die[1].u_axi_mgr.first_offers;
+  if (first_offers != 2)
+    tb_error($sformatf("die %s: %0d AXI requests shown in the first cycle after reset, expected a read and a write",
+                       die_name(die), first_offers));
   wait_link_down(peer, 20000);
   wait_link_up(200000, relink);
   for (int d = 0; d < NumDirs; d++) baseline[d] = axi_done(d);
@@ -559,8 +566,8 @@ task automatic test_axi_die_reset(input int unsigned die);
   end
   axi_counter_check();
   health_check(0);
-  figures = $sformatf("die=%s relink=%0d lost_txns=%0d %s %s %s", die_name(die), relink, axi_model.lost_txns[die],
-                      axi_figures(), traffic_figures(), phy_figures());
+  figures = $sformatf("die=%s relink=%0d lost_txns=%0d first_cycle_axi=%0d %s %s %s", die_name(die), relink,
+                      axi_model.lost_txns[die], first_offers, axi_figures(), traffic_figures(), phy_figures());
 endtask
 
 // LINK DOWN FOR GOOD
