@@ -926,8 +926,12 @@ While the link is down for a warm retrain the subordinate port holds ``s_axi_awr
 ``s_axi_wready_o`` and ``s_axi_arready_o`` low and keeps every tracker. R and B already received are still
 presented. Requests and responses waiting in transmit queues on either port wait, and none is dropped. The
 manager port keeps presenting what it holds and takes R and B while its queues have room. After the retrain
-every transaction completes normally. Until replay is built, messages in flits lost at the retrain are lost,
-and the transactions they belong to do not complete.
+every transaction completes normally.
+
+Until replay is built, a message lost in a dropped flit breaks the bridge's assumption that every class
+delivers every message once and in order. The port outcome is then not specified: the transaction may never
+complete, a read may see its RLAST beat early, or W data may pair with the wrong AW, and the design's
+assertions stop a simulation at the first broken tracker invariant. Tests with lost flits wait for replay.
 
 Cold link-up
 ~~~~~~~~~~~~
@@ -973,9 +977,12 @@ the next link-up is certain to be cold, so nothing outstanding can complete. It 
 ``STATUS.axi_down``.
 
 On entry the subordinate port completes every tracked transaction with SLVERR as at a cold link-up, and drops
-R and B received from then on. While the link is down for good it accepts new AW and AR (with
-``CTRL.axi_en`` at 1 and a free tracker) and answers each with SLVERR in acceptance order: a read gets
-``len + 1`` SLVERR beats, and a write gets its W beats accepted and dropped and then one SLVERR B. The manager
+R and B received from then on. ``STATUS.axi_down`` is set in the same cycle as the state that causes it. While
+the link is down for good the port accepts new AW and AR at once (with ``CTRL.axi_en`` at 1 and a free
+tracker), without waiting for the completions under way, and answers each with SLVERR behind them in
+acceptance order: a read gets ``len + 1`` SLVERR beats, and a write gets its W beats accepted and dropped and
+then one SLVERR B. The rule that new requests wait for the SLVERR completions applies only once the link is
+no longer down for good. The manager
 port is not changed by this state, since the cold link-up that ends it drains the port.
 
 Limits, order and counts

@@ -120,7 +120,8 @@ module ag_axi_mgr
     axi_addr_msg_t msg;  // head, reserved bits and padding
     // verilator lint_on UNUSEDSIGNAL
     msg = axi_addr_msg_t'(raw);
-    return '{
+    return
+    '{
         region: msg.region,
         qos: msg.qos,
         prot: msg.prot,
@@ -131,7 +132,8 @@ module ag_axi_mgr
         len: msg.len,
         addr: msg.addr,
         id: msg.id
-    };
+    }
+    ;
   endfunction
 
   // COLD LINK-UP
@@ -173,9 +175,14 @@ module ag_axi_mgr
   r_entry_t                     r_in_entry;
   b_entry_t                     b_in_entry;
 
-  assign w_in       = axi_w_msg_t'(w_msg_i);
+  assign w_in = axi_w_msg_t'(w_msg_i);
   assign w_in_entry = '{data: w_in.data, strb: w_in.strb, last: w_in.last};
-  assign r_in_entry = '{data: m_axi_rdata_i, last: m_axi_rlast_i, resp: m_axi_rresp_i, id: m_axi_rid_i};
+  assign r_in_entry = '{
+          data: m_axi_rdata_i,
+          last: m_axi_rlast_i,
+          resp: m_axi_rresp_i,
+          id: m_axi_rid_i
+      };
   assign b_in_entry = '{resp: m_axi_bresp_i, id: m_axi_bid_i};
 
   ag_msg_fifo #(
@@ -320,11 +327,11 @@ module ag_axi_mgr
   // BURSTS OWED W BEATS
   // A burst enters when its AW is loaded for presentation, so its first W beat can show no
   // earlier than the cycle after AWVALID rises.
-  logic       [7:0] w_beat_q;
-  logic             w_last_beat;
-  w_entry_t         w_out_q;
-  logic             w_out_valid_q;
-  logic             w_out_free;
+  logic     [7:0] w_beat_q;
+  logic           w_last_beat;
+  w_entry_t       w_out_q;
+  logic           w_out_valid_q;
+  logic           w_out_free;
 
   assign w_out_free  = !w_out_valid_q || m_axi_wready_i;
   assign w_last_beat = w_beat_q == owed_len;
@@ -415,18 +422,18 @@ module ag_axi_mgr
   end
 
   // R AND B TO THE LINK
-  r_entry_t                  r_head;
-  b_entry_t                  b_head;
-  axi_r_msg_t                r_msg;
-  axi_b_msg_t                b_msg;
-  logic                      r_ready_q;
-  logic                      b_ready_q;
-  logic     [RespCountW-1:0] r_count;
-  logic     [RespCountW-1:0] b_count;
-  logic     [RespCountW-1:0] r_count_next;
-  logic     [RespCountW-1:0] b_count_next;
-  logic                      r_drop;
-  logic                      b_drop;
+  r_entry_t                    r_head;
+  b_entry_t                    b_head;
+  axi_r_msg_t                  r_msg;
+  axi_b_msg_t                  b_msg;
+  logic                        r_ready_q;
+  logic                        b_ready_q;
+  logic       [RespCountW-1:0] r_count;
+  logic       [RespCountW-1:0] b_count;
+  logic       [RespCountW-1:0] r_count_next;
+  logic       [RespCountW-1:0] b_count_next;
+  logic                        r_drop;
+  logic                        b_drop;
 
   assign r_fire = m_axi_rvalid_i && r_ready_q;
   assign b_fire = m_axi_bvalid_i && b_ready_q;
@@ -516,7 +523,8 @@ module ag_axi_mgr
   `AG_ASSERT(WriteWasDue, b_fire |-> wr_due_q != '0)
   `AG_ASSERT(ROfferHeld, r_valid_o && !r_ready_i && !cold_start_i |=> r_valid_o)
   `AG_ASSERT(BOfferHeld, b_valid_o && !b_ready_i && !cold_start_i |=> b_valid_o)
-  `AG_ASSERT(NoTakeAtCold, !(cold_start_i && ((r_valid_o && r_ready_i) || (b_valid_o && b_ready_i))))
+  `AG_ASSERT(NoTakeAtCold,
+             !(cold_start_i && ((r_valid_o && r_ready_i) || (b_valid_o && b_ready_i))))
   `AG_ASSERT(AwClassRight, aw_valid_i |-> aw_msg_i[ClassW-1:0] == CLS_AW)
   `AG_ASSERT(ArClassRight, ar_valid_i |-> ar_msg_i[ClassW-1:0] == CLS_AR)
   `AG_ASSERT(WClassRight, w_valid_i |-> w_in.head.cls == CLS_W)

@@ -73,8 +73,8 @@ module ag_axi_sub
     input  msg_t b_msg_i,
 
     // STATUS AND EVENTS
-    output logic       down_o,     // link down for good
-    output logic [1:0] slverr_o    // transactions completed with SLVERR this cycle
+    output logic       down_o,   // link down for good
+    output logic [1:0] slverr_o  // transactions completed with SLVERR this cycle
 );
 
   `include "ag_assert.svh"
@@ -143,18 +143,18 @@ module ag_axi_sub
   endfunction
 
   // LINK DOWN FOR GOOD AND ABORT
-  logic                  down_q;
-  logic                  down_d;
-  logic                  abort_start;
-  logic                  rd_abort_q;
-  logic                  rd_abort_d;
-  logic                  wr_abort_q;
-  logic                  wr_abort_d;
-  logic [   SettleW-1:0] settle_q;
-  logic                  drop_r;
-  logic                  drop_b;
-  logic                  rd_empty;
-  logic                  wr_empty;
+  logic               down_q;
+  logic               down_d;
+  logic               abort_start;
+  logic               rd_abort_q;
+  logic               rd_abort_d;
+  logic               wr_abort_q;
+  logic               wr_abort_d;
+  logic [SettleW-1:0] settle_q;
+  logic               drop_r;
+  logic               drop_b;
+  logic               rd_empty;
+  logic               wr_empty;
 
   assign abort_start = cold_start_i || (dead_i && !down_q);
   assign down_d      = !cold_start_i && (down_q || dead_i);
@@ -184,7 +184,7 @@ module ag_axi_sub
     end
   end
 
-  assign down_o = down_q;
+  assign down_o = down_q || dead_i;
 
   // TRACKERS
   logic            ar_fire;
@@ -208,8 +208,8 @@ module ag_axi_sub
   logic            rd_room;
   logic            wr_room;
   logic [     7:0] wr_head_left;
-  logic [IdxW:0]   rd_count;
-  logic [IdxW:0]   wr_count;
+  logic [  IdxW:0] rd_count;
+  logic [  IdxW:0] wr_count;
   // verilator lint_on UNUSEDSIGNAL
 
   ag_axi_track #(
@@ -453,11 +453,11 @@ module ag_axi_sub
   axi_r_msg_t                  r_msg;  // reserved bits
   // verilator lint_on UNUSEDSIGNAL
   logic                        r_fifo_valid;
-  logic     [RespCountW-1:0]   r_count_next;
+  logic       [RespCountW-1:0] r_count_next;
   logic                        r_class_ready_q;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic     [RespCountW-1:0]   r_count;
+  logic       [RespCountW-1:0] r_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign r_msg = axi_r_msg_t'(r_msg_i);
@@ -521,18 +521,18 @@ module ag_axi_sub
   assign s_axi_rlast_o   = r_out_q.last;
 
   // B FROM THE LINK
-  b_entry_t                  b_in;
-  b_entry_t                  b_head;
+  b_entry_t                    b_in;
+  b_entry_t                    b_head;
   // verilator lint_off UNUSEDSIGNAL
-  axi_b_msg_t                b_msg;  // reserved bits and padding
+  axi_b_msg_t                  b_msg;  // reserved bits and padding
   // verilator lint_on UNUSEDSIGNAL
-  logic                      b_fifo_valid;
-  logic     [RespCountW-1:0] b_count_next;
-  logic                      b_class_ready_q;
-  logic                      wr_head_w_done;
+  logic                        b_fifo_valid;
+  logic       [RespCountW-1:0] b_count_next;
+  logic                        b_class_ready_q;
+  logic                        wr_head_w_done;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic     [RespCountW-1:0] b_count;
+  logic       [RespCountW-1:0] b_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign b_msg          = axi_b_msg_t'(b_msg_i);
@@ -623,8 +623,9 @@ module ag_axi_sub
   `AG_ASSERT(NoNewWhileAborting, ar_fire && !down_q |-> !rd_abort_q)
   `AG_ASSERT(NoNewWriteWhileAborting, aw_fire && !down_q |-> !wr_abort_q)
   `AG_ASSERT(AcceptOnlyWhenUp, (aw_fire || ar_fire) |-> $past(link_up_i || down_d))
-  `AG_ASSERT(NoTakeAtCold, !(cold_start_i && ((aw_valid_o && aw_ready_i) || (w_valid_o && w_ready_i)
-                                             || (ar_valid_o && ar_ready_i))))
+  `AG_ASSERT(
+      NoTakeAtCold,
+      !(cold_start_i && ((aw_valid_o && aw_ready_i) || (w_valid_o && w_ready_i) || (ar_valid_o && ar_ready_i))))
   `AG_ASSERT_KNOWN(ReadyKnown, {s_axi_awready_o, s_axi_wready_o, s_axi_arready_o})
   `AG_ASSERT_KNOWN(ValidKnown, {s_axi_rvalid_o, s_axi_bvalid_o, aw_valid_o, w_valid_o, ar_valid_o})
   `AG_COVER(ColdWithReads, cold_start_i && !rd_empty)

@@ -10,10 +10,10 @@ module ag_axi_track #(
     // ALLOCATION AT THE REQUEST TRANSFER
     input  logic            alloc_i,
     input  logic [     7:0] alloc_id_i,
-    input  logic [     7:0] alloc_len_i,   // beats minus one, zero for writes
+    input  logic [     7:0] alloc_len_i,  // beats minus one, zero for writes
     output logic [IdxW-1:0] alloc_idx_o,
-    output logic            room_o,        // a tracker is free
-    output logic            room_next_o,   // a tracker stays free after this cycle
+    output logic            room_o,       // a tracker is free
+    output logic            room_next_o,  // a tracker stays free after this cycle
 
     // RESPONSE BEAT COMMITTED TO THE PORT
     input logic       resp_i,
@@ -24,7 +24,7 @@ module ag_axi_track #(
     output logic            empty_o,
     output logic [IdxW-1:0] head_idx_o,
     output logic [     7:0] head_id_o,
-    output logic [     7:0] head_left_o,   // beats still to give after the next one
+    output logic [     7:0] head_left_o,  // beats still to give after the next one
     output logic [CntW-1:0] count_o
 );
 
@@ -34,7 +34,7 @@ module ag_axi_track #(
   logic [Depth-1:0]           valid_q;
   logic [Depth-1:0][     7:0] id_q;
   logic [Depth-1:0][     7:0] len_q;
-  logic [Depth-1:0][     7:0] done_q;     // beats given
+  logic [Depth-1:0][     7:0] done_q;  // beats given
   logic [Depth-1:0]           id_head_q;  // oldest tracked of its ID
   logic [Depth-1:0]           id_tail_q;  // newest tracked of its ID
   logic [Depth-1:0][IdxW-1:0] id_next_q;
@@ -220,8 +220,8 @@ module ag_axi_track #(
   `AG_ASSERT(AllocOnlyWithRoom, alloc_i |-> free_any)
   `AG_ASSERT(RespTracked, resp_i |-> resp_hit != '0)
   `AG_ASSERT(RespOneHit, resp_i |-> $onehot0(resp_hit))
-  `AG_ASSERT(RespNotPastLen, resp_i && resp_hit != '0 && !resp_last_i |-> done_q[resp_idx] <
-                             len_q[resp_idx])
+  `AG_ASSERT(RespNotPastLen,
+             resp_i && resp_hit != '0 && !resp_last_i |-> done_q[resp_idx] < len_q[resp_idx])
   `AG_ASSERT(LastOnLastBeat, resp_free |-> done_q[resp_idx] == len_q[resp_idx])
   `AG_ASSERT(CountMatches, $countones(valid_q) == 32'(count_q))
   `AG_ASSERT(HeadValid, count_q != '0 |-> valid_q[age_head_q] && valid_q[age_tail_q])
@@ -229,8 +229,8 @@ module ag_axi_track #(
   `AG_ASSERT(TailLinksHead, count_q == CntW'(1) |-> age_head_q == age_tail_q)
   `AG_ASSERT_KNOWN(CountKnown, count_q)
   `AG_COVER(Full, count_q == CntW'(Depth))
-  `AG_COVER(FreeInMiddle, resp_free && count_q > CntW'(2) && resp_idx != age_head_q
-                          && resp_idx != age_tail_q)
+  `AG_COVER(FreeInMiddle,
+            resp_free && count_q > CntW'(2) && resp_idx != age_head_q && resp_idx != age_tail_q)
   `AG_COVER(AllocAndFreeTail, alloc_i && resp_free && resp_idx == age_tail_q)
 
 endmodule

@@ -321,7 +321,7 @@ package ag_pkg;
   localparam logic [11:0] RegCntMarker0 = 12'h140;  // physical lane p at 0x140 + 4p
   localparam logic [11:0] RegCntAxiSlverr = 12'h188;
   localparam logic [11:0] RegCntAxiWfill = 12'h18C;
-  localparam logic [11:0] RegCntAxiRespDrop = 12'h190;
+  localparam logic [11:0] RegCntRespDrop = 12'h190;
   localparam logic [11:0] RegTimeLo = 12'h200;
   localparam logic [11:0] RegTimeHi = 12'h204;
   localparam logic [11:0] RegMboxTxLo = 12'h210;

@@ -177,7 +177,7 @@ module ag_proto
   msg_class_e rx_class;
 
   // class field of the message head
-  assign rx_class                       = msg_class_e'(rx_msg_i[ClassW-1:0]);
+  assign rx_class = msg_class_e'(rx_msg_i[ClassW-1:0]);
 
   // AXI4 SUBORDINATE
   logic link_dead;

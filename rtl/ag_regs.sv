@@ -95,7 +95,7 @@ module ag_regs
   localparam int unsigned CntSbDrop = 6;
   localparam int unsigned CntAxiSlverr = 7;
   localparam int unsigned CntAxiWfill = 8;
-  localparam int unsigned CntAxiRespDrop = 9;
+  localparam int unsigned CntRespDrop = 9;
 
   // REGISTER LAYOUTS
   typedef struct packed {
@@ -339,7 +339,7 @@ module ag_regs
       RegCntSbDrop:     rd_data = cnt_q[CntSbDrop];
       RegCntAxiSlverr:  rd_data = cnt_q[CntAxiSlverr];
       RegCntAxiWfill:   rd_data = cnt_q[CntAxiWfill];
-      RegCntAxiRespDrop: rd_data = cnt_q[CntAxiRespDrop];
+      RegCntRespDrop:   rd_data = cnt_q[CntRespDrop];
       RegTimeLo:        rd_data = time_i[31:0];
       RegTimeHi:        rd_data = time_hi_q;
       RegMboxTxLo:      rd_data = mbox_tx_lo_q;
@@ -531,7 +531,7 @@ module ag_regs
     cnt_inc[CntSbDrop]      = IncW'(sb_drop);
     cnt_inc[CntAxiSlverr]   = IncW'(axi_slverr_i);
     cnt_inc[CntAxiWfill]    = IncW'(axi_wfill_i);
-    cnt_inc[CntAxiRespDrop] = IncW'(axi_resp_drop_i);
+    cnt_inc[CntRespDrop]    = IncW'(axi_resp_drop_i);
 
     cnt_clear               = '0;
     cnt_clear[CntCrc]       = wr_en && paddr_i == RegCntCrc;
@@ -543,7 +543,7 @@ module ag_regs
     cnt_clear[CntSbDrop]    = wr_en && paddr_i == RegCntSbDrop;
     cnt_clear[CntAxiSlverr] = wr_en && paddr_i == RegCntAxiSlverr;
     cnt_clear[CntAxiWfill]  = wr_en && paddr_i == RegCntAxiWfill;
-    cnt_clear[CntAxiRespDrop] = wr_en && paddr_i == RegCntAxiRespDrop;
+    cnt_clear[CntRespDrop]  = wr_en && paddr_i == RegCntRespDrop;
 
     for (int unsigned p = 0; p < NumLanes; p++) begin
       marker_clear[p] = wr_en && paddr_i == RegCntMarker0 + 12'(4 * p);
