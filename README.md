@@ -8,7 +8,7 @@ clock. Traffic travels in 256-byte flits of fifteen 16-byte slots with a CRC-32 
  protocol ports                                                                  16+2 lanes
  AXI4-Stream   +----------+ class  +---------+ picks  +---------+ beats  +---------+ 32 bits
  coherence x3  | ag_proto |------->| ag_arb  |------->| ag_flit |------->| ag_lane |=========>
- AXI4 (later)  |          |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
+ AXI4 x2       |          |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
  <------------>+----------+ queues | rx buf  | msgs   | framing |        | repair  |
                                    +---------+        +---------+        +---------+
                                         ^ cold start      ^ control flits     ^ mode, maps
@@ -40,12 +40,15 @@ The C register header is `sw/ag_regs.h`.
   linked list per class.
 - AXI4-Stream in and out, and the coherence request, snoop and response ports, with the cold link-up rules
   (cut stream packets are ended with an abort beat and never merged).
-- APB registers for control, status, thresholds, weights, credits (held pending until a cold link-up),
-  counters, interrupts, time snapshot and the sideband mailbox.
+- AXI4 subordinate and manager ports (512-bit data, 8-bit IDs, every burst type and size passed through) with
+  32 reads and 32 writes tracked in acceptance and ID order. A warm retrain keeps every tracker. A cold
+  link-up, or a link down for good, completes what is outstanding with SLVERR in acceptance order. The manager
+  port shows W beats only after their AW, finishes owed bursts with zero strobes and drains stale responses.
+- APB registers for control, status, thresholds, weights, protocol enables, credits (held pending until a
+  cold link-up), counters including the AXI abort counts, interrupts, time snapshot and the sideband mailbox.
 - The time output counts cycles from reset.
 
-The AXI4 subordinate and manager ports hold every valid and ready output low and drive zero. Replay,
-deterministic latency and time sync are not built yet (see the known issues).
+Replay, deterministic latency and time sync are not built yet (see the known issues).
 
 ## Build and test
 
@@ -93,7 +96,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | `coh_stall` fails (known failure in `make test-top`): with the far response port stalled, request and snoop fall from about 1,314 to 183 messages per 4,000 cycles | They keep moving, but the default cap (the whole pool, which one class at full rate on long wires needs) lets the stalled class hold 96 of 128 entries, so the others run on their 4 reserved credits. Reservations and caps are registers, and the trade-off is software's. The test asks for half of the earlier pace, which the specification does not set. |
 | Replay is not built | A flit that fails its CRC is dropped and its messages and credit return are lost. A warm retrain also loses the flits in flight, which the `retrain` test allows for until replay lands. The Murphi models of the replay protocol and pipeline are done (`make model`). |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
-| AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
+| The AXI4 ports have no top-level test in `make test-top` yet | The testbench still drives the AXI inputs with fixed values, which break the AXI write-last rule, and checks that the AXI outputs stay zero, so `make test-top` fails until AXI agents and tests replace that check. Until replay is built, an AXI message lost in a corrupted flit or at a warm retrain leaves its transaction open. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
