@@ -375,54 +375,85 @@ task automatic test_axi_s1();
 endtask
 
 // R2: CREDIT REGISTERS WRITTEN UNDER A STALLED CLASS AND A WARM RETRAIN
-// Written against the credit register table of the interface specification as of the AXI port release (one
-// kind of credit: CREDITc reserved and cap, POOL).
-localparam int unsigned NewReserved = 10;
-localparam int unsigned NewCap = 30;
-localparam int unsigned NewPool = 80;
+// Written against the head and data credit tables of the interface specification (HEAD_CREDITc, DATA_CREDITc,
+// their active copies, POOL and POOL_ACTIVE).
+localparam int unsigned NewHeadReserved = 10;
+localparam int unsigned NewHeadCap = 30;
+localparam int unsigned NewDataReserved = 6;
+localparam int unsigned NewDataCap = 20;
+localparam int unsigned NewHeadPool = 200;
+localparam int unsigned NewDataPool = 210;
+localparam logic [31:0] DefCredit = 32'h0080_0004;     // cap 128, reserved 4
+localparam logic [31:0] DefPool = 32'h00E8_00DC;       // data pool 232, head pool 220
 
-task automatic credit_expect(input int unsigned die, input int unsigned reserved, input int unsigned cap,
-                             input int unsigned pool, input int unsigned active_reserved,
-                             input int unsigned active_cap, input int unsigned active_pool, input bit pending,
+function automatic logic [31:0] credit_word(input int unsigned reserved, input int unsigned cap);
+  return {7'h0, 9'(cap), 7'h0, 9'(reserved)};
+endfunction
+
+task automatic credit_expect(input int unsigned die, input logic [31:0] head, input logic [31:0] data,
+                             input logic [31:0] pool, input logic [31:0] head_active,
+                             input logic [31:0] data_active, input logic [31:0] pool_active, input bit pending,
                              input string when);
-  logic [31:0] value;
-  reg_read(die, RegCredit0 + 12'(4 * CLS_CRSP), value);
-  if (value !== {8'(active_cap), 8'(active_reserved), 8'(cap), 8'(reserved)})
-    tb_error($sformatf("%s: die %s CREDIT8 %08h, expected %08h", when, die_name(die), value,
-                       {8'(active_cap), 8'(active_reserved), 8'(cap), 8'(reserved)}));
-  reg_read(die, RegPool, value);
-  if (value[15:0] !== {8'(active_pool), 8'(pool)})
-    tb_error($sformatf("%s: die %s POOL %08h, expected %04h", when, die_name(die), value,
-                       {8'(active_pool), 8'(pool)}));
-  reg_read(die, RegStatus, value);
-  if (value[StatusCreditPending] !== pending)
-    tb_error($sformatf("%s: die %s STATUS.credit_pending %0b, expected %0b", when, die_name(die),
-                       value[StatusCreditPending], pending));
+  logic [11:0] base;
+  base = RegCredit0 + 12'(16 * CLS_CRSP);
+  expect_reg(die, base, head, '1, {when, ", HEAD_CREDIT8"});
+  expect_reg(die, base + 12'd4, data, '1, {when, ", DATA_CREDIT8"});
+  expect_reg(die, base + 12'd8, head_active, '1, {when, ", HEAD_ACTIVE8"});
+  expect_reg(die, base + 12'd12, data_active, '1, {when, ", DATA_ACTIVE8"});
+  expect_reg(die, RegPool, pool, '1, {when, ", POOL"});
+  expect_reg(die, RegPoolActive, pool_active, '1, {when, ", POOL_ACTIVE"});
+  expect_reg(die, RegStatus, pending ? 32'h0000_0200 : 32'h0, 32'h0000_0200, {when, ", STATUS.credit_pending"});
 endtask
 
-task automatic rxbuf_used(input int unsigned die, output int unsigned used);
+task automatic store_used(input int unsigned die, output int unsigned heads, output int unsigned data);
   logic [31:0] value;
   reg_read(die, RegStatus, value);
-  used = int'(value[23:16]);
+  heads = int'(value[24:16]);
+  reg_read(die, RegDataUsed, value);
+  data = int'(value[8:0]);
+endtask
+
+// Only A>B coherence responses run, stalled at die B, until the class holds all its credits of one kind.
+task automatic credit_fill(input int unsigned data_pct, output int unsigned heads, output int unsigned data);
+  traffic(0, 0, 100, 100, data_pct, 0);
+  g_die[0].g_coh[2].u_src.enable = 1;
+  g_die[1].g_coh[2].u_sink.ready_pct = 0;
+  repeat (3000) @(posedge clk);
+  store_used(DieB, heads, data);
+  g_die[0].g_coh[2].u_src.enable = 0;
+  g_die[1].g_coh[2].u_sink.ready_pct = 100;
+  repeat (1000) @(posedge clk);
 endtask
 
 task automatic test_axi_credit();
+  logic [31:0] new_head;
+  logic [31:0] new_data;
+  logic [31:0] new_pool;
   logic [31:0] value;
   longint unsigned relink;
-  int unsigned used_stalled;
-  int unsigned used_retrain;
-  int unsigned used_new;
+  int unsigned heads_stalled;
+  int unsigned data_stalled;
+  int unsigned heads_retrain;
+  int unsigned data_retrain;
+  int unsigned heads_mixed;
+  int unsigned data_mixed;
+  int unsigned heads_small;
+  int unsigned data_small;
+  new_head = credit_word(NewHeadReserved, NewHeadCap);
+  new_data = credit_word(NewDataReserved, NewDataCap);
+  new_pool = {7'h0, 9'(NewDataPool), 7'h0, 9'(NewHeadPool)};
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
   traffic(1, 1, 80, 80, 50, 0);
   axi_enable(1, 1);
   g_die[1].g_coh[2].u_sink.ready_pct = 0;
   repeat (3000) @(posedge clk);
-  rxbuf_used(DieB, used_stalled);
+  store_used(DieB, heads_stalled, data_stalled);
 
   // written while up: pending only
-  reg_write(DieB, RegCredit0 + 12'(4 * CLS_CRSP), {16'h0, 8'(NewCap), 8'(NewReserved)});
-  reg_write(DieB, RegPool, 32'(NewPool));
-  credit_expect(DieB, NewReserved, NewCap, NewPool, int'(DefReserved), int'(DefCap), 92, 1, "written while up");
+  reg_write(DieB, RegCredit0 + 12'(16 * CLS_CRSP), new_head);
+  reg_write(DieB, RegCredit0 + 12'(16 * CLS_CRSP + 4), new_data);
+  reg_write(DieB, RegPool, new_pool);
+  credit_expect(DieB, new_head, new_data, new_pool, DefCredit, DefCredit, DefPool, 1, "written while up");
 
   // a warm retrain keeps the advertised values; AXI is stopped first because lost flits are not replayed yet
   axi_drain(40000);
@@ -432,8 +463,8 @@ task automatic test_axi_credit();
   wait_link_up(200000, relink);
   axi_enable(1, 1);
   repeat (2000) @(posedge clk);
-  rxbuf_used(DieB, used_retrain);
-  credit_expect(DieB, NewReserved, NewCap, NewPool, int'(DefReserved), int'(DefCap), 92, 1, "after the warm retrain");
+  store_used(DieB, heads_retrain, data_retrain);
+  credit_expect(DieB, new_head, new_data, new_pool, DefCredit, DefCredit, DefPool, 1, "after the warm retrain");
   for (int d = 0; d < NumDies; d++) begin
     reg_read(d, RegErrStatus, value);
     if (value[1]) tb_error($sformatf("die %s: receive buffer overflow after the warm retrain", die_name(d)));
@@ -450,18 +481,18 @@ task automatic test_axi_credit();
   wait_link_down(DieA, 20000);
   wait_link_up(200000, relink);
   axi_ready_check[DieB] = 1;
-  credit_expect(DieB, NewReserved, NewCap, NewPool, NewReserved, NewCap, NewPool, 0, "after the cold link-up");
+  credit_expect(DieB, new_head, new_data, new_pool, new_head, new_data, new_pool, 0, "after the cold link-up");
 
-  // the stalled response class may now hold exactly its reservation and cap
-  traffic(0, 0, 100, 100, 50, 0);
-  g_die[0].g_coh[2].u_src.enable = 1;
-  g_die[1].g_coh[2].u_sink.ready_pct = 0;
-  repeat (3000) @(posedge clk);
-  rxbuf_used(DieB, used_new);
-  if (used_new != NewReserved + NewCap)
-    tb_error($sformatf("die B holds %0d entries for the stalled response class, advertised %0d reserved plus cap %0d",
-                       used_new, NewReserved, NewCap));
-  g_die[1].g_coh[2].u_sink.ready_pct = 100;
+  // the stalled response class now holds exactly its reservation and cap of the kind that runs out first
+  credit_fill(100, heads_mixed, data_mixed);
+  if (heads_mixed != NewDataReserved + NewDataCap || data_mixed != NewDataReserved + NewDataCap)
+    tb_error($sformatf("die B holds %0d heads and %0d data entries for stalled data responses, expected %0d of each",
+                       heads_mixed, data_mixed, NewDataReserved + NewDataCap));
+  credit_fill(0, heads_small, data_small);
+  if (heads_small != NewHeadReserved + NewHeadCap || data_small != 0)
+    tb_error($sformatf("die B holds %0d heads and %0d data entries for stalled one-slot responses, expected %0d and 0",
+                       heads_small, data_small, NewHeadReserved + NewHeadCap));
+
   traffic(1, 1, 80, 80, 50, 0);
   axi_enable(1, 1);
   repeat (3000) @(posedge clk);
@@ -469,8 +500,10 @@ task automatic test_axi_credit();
   drain(20000);
   axi_counter_check();
   health_check(0);
-  figures = $sformatf("rxbuf_used_B stalled=%0d after_retrain=%0d with_new_credits=%0d relink=%0d %s %s",
-                      used_stalled, used_retrain, used_new, relink, axi_figures(), traffic_figures());
+  figures = $sformatf({"heads/data used at die B: stalled=%0d/%0d after_retrain=%0d/%0d new_credits_data=%0d/%0d ",
+                       "new_credits_one_slot=%0d/%0d relink=%0d %s %s"}, heads_stalled, data_stalled, heads_retrain,
+                      data_retrain, heads_mixed, data_mixed, heads_small, data_small, relink, axi_figures(),
+                      traffic_figures());
 endtask
 
 // R10: MIXED AXI AND STREAM GOODPUT AT X16

@@ -5,6 +5,11 @@ typedef struct {
   logic [31:0] mask;   // bits compared
 } reg_expect_t;
 
+// classes 0, 2 and 4 carry no data, so they have no data credits
+function automatic bit credit_has_data(input int unsigned cls);
+  return !(cls == int'(CLS_AW) || cls == int'(CLS_AR) || cls == int'(CLS_B));
+endfunction
+
 // registers whose reset value holds until training reaches the result state
 function automatic void reset_table(output reg_expect_t table_out[$]);
   table_out.delete();
@@ -27,13 +32,20 @@ function automatic void reset_table(output reg_expect_t table_out[$]);
   table_out.push_back('{RegReplayTimeout, 32'd1024, '1});
   table_out.push_back('{RegWeight0, 32'h1111_1111, '1});
   table_out.push_back('{RegWeight1, 32'h1, '1});
-  table_out.push_back('{RegPool, 32'h0000_5C5C, '1});
-  for (int c = 0; c < NumClasses; c++) table_out.push_back('{RegCredit0 + 12'(4 * c), 32'h5C04_5C04, '1});
+  table_out.push_back('{RegPool, 32'h00E8_00DC, '1});
+  table_out.push_back('{RegPoolActive, 32'h00E8_00DC, '1});
+  table_out.push_back('{RegDataUsed, 32'h0, '1});
+  for (int c = 0; c < NumClasses; c++) begin
+    table_out.push_back('{RegCredit0 + 12'(16 * c), 32'h0080_0004, '1});
+    table_out.push_back('{RegCredit0 + 12'(16 * c + 4), credit_has_data(c) ? 32'h0080_0004 : 32'h0, '1});
+    table_out.push_back('{RegCredit0 + 12'(16 * c + 8), 32'h0080_0004, '1});
+    table_out.push_back('{RegCredit0 + 12'(16 * c + 12), credit_has_data(c) ? 32'h0080_0004 : 32'h0, '1});
+  end
   for (logic [11:0] a = RegCntCrc; a <= RegCntSbDrop; a += 4) table_out.push_back('{a, 32'h0, '1});
   for (int p = 0; p < NumLanes; p++) table_out.push_back('{RegCntMarker0 + 12'(4 * p), 32'h0, '1});
   table_out.push_back('{RegCntAxiSlverr, 32'h0, '1});
   table_out.push_back('{RegCntAxiWfill, 32'h0, '1});
-  table_out.push_back('{RegCntAxiRespDrop, 32'h0, '1});
+  table_out.push_back('{RegCntRespDrop, 32'h0, '1});
   table_out.push_back('{RegTimeHi, 32'h0, '1});
   table_out.push_back('{RegMboxTxLo, 32'h0, '1});
   table_out.push_back('{RegMboxTxHi, 32'h0, '1});
@@ -111,8 +123,10 @@ task automatic test_regs();
   for (int d = 0; d < NumDies; d++) begin
     apb_raw(d, 1'b0, 12'h02C, 32'h0, value, slverr);
     if (slverr !== 1'b1) tb_error($sformatf("die %s: read of unmapped 0x02C without PSLVERR", die_name(d)));
-    apb_raw(d, 1'b1, 12'h300, 32'hFFFF_FFFF, value, slverr);
-    if (slverr !== 1'b1) tb_error($sformatf("die %s: write of unmapped 0x300 without PSLVERR", die_name(d)));
+    apb_raw(d, 1'b1, 12'h3F0, 32'hFFFF_FFFF, value, slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("die %s: write of unmapped 0x3F0 without PSLVERR", die_name(d)));
+    apb_raw(d, 1'b0, 12'h058, 32'h0, value, slverr);
+    if (slverr !== 1'b1) tb_error($sformatf("die %s: read of unmapped 0x058 without PSLVERR", die_name(d)));
     apb_raw(d, 1'b0, 12'h001, 32'h0, value, slverr);
     if (slverr !== 1'b1) tb_error($sformatf("die %s: unaligned read of 0x001 without PSLVERR", die_name(d)));
     apb_raw(d, 1'b1, 12'h052, 32'h0, value, slverr);
@@ -128,10 +142,15 @@ task automatic test_regs();
   reg_read(DieA, RegLaneTx, value);
   reg_write(DieA, RegLaneTx, ~value);
   expect_reg(DieA, RegLaneTx, value, '1, "LANE_TX after a write");
-  reg_write(DieA, RegPool, 32'hFFFF_005C);
-  expect_reg(DieA, RegPool, 32'h0000_5C5C, '1, "POOL after a write to its active field");
-  reg_write(DieA, RegCredit0, 32'h0000_5C04 | 32'hFFFF_0000);
-  expect_reg(DieA, RegCredit0, 32'h5C04_5C04, '1, "CREDIT0 after a write to its active fields");
+  reg_write(DieA, RegPoolActive, 32'h0);
+  expect_reg(DieA, RegPoolActive, 32'h00E8_00DC, '1, "POOL_ACTIVE after a write");
+  reg_write(DieA, RegCredit0 + 12'd8, 32'h0);
+  expect_reg(DieA, RegCredit0 + 12'd8, 32'h0080_0004, '1, "HEAD_ACTIVE0 after a write");
+  reg_write(DieA, RegCredit0 + 12'd4, 32'h0010_0010);
+  expect_reg(DieA, RegCredit0 + 12'd4, 32'h0, '1, "DATA_CREDIT0 of a class without data after a write");
+  reg_write(DieA, RegDataUsed, 32'hFF);
+  expect_reg(DieA, RegDataUsed, 32'h0, '1, "DATA_USED after a write");
+  expect_reg(DieA, RegStatus, 32'h0, 32'h0000_0200, "STATUS.credit_pending after writes to read-only credit fields");
   reg_read(DieA, RegStatus, value);
   reg_write(DieA, RegStatus, 32'h0);
   expect_reg(DieA, RegStatus, value, 32'h0000_00FF, "STATUS after a write");
