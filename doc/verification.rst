@@ -43,6 +43,10 @@ Everything is plain SystemVerilog (modules, classes and queues) built by Verilat
      - AXI4-Stream source and sink
    * - ``dv/tb/ag_tb_coh_src.sv``, ``ag_tb_coh_sink.sv``
      - coherence source and sink, one pair per class and die
+   * - ``dv/tb/ag_tb_axi_mgr.sv``, ``ag_tb_axi_mem.sv``
+     - AXI manager agent and AXI memory model, one of each per die
+   * - ``dv/tb/ag_tb_axi_model.svh``
+     - AXI reference model, included in the testbench package
    * - ``dv/tb/ag_tb_apb.sv``
      - APB4 driver tasks
    * - ``dv/tb/ag_dpi.c``
@@ -84,7 +88,11 @@ kinds, messages per flit and per class, and the longest run of back-to-back flit
 
 Port checks. Every cycle, on both dies:
 
-* every AXI4 output is zero, with the subordinate inputs held valid and the manager inputs held ready;
+* while ``rst_ni`` is low and in the release cycle and the two after it, every AXI valid and ready output is
+  low and every other AXI output is zero;
+* ``s_axi_awready_o`` and ``s_axi_arready_o`` are low while the die's own lanes have carried no flit for more
+  than eight cycles, in the AXI tests, which never let the link go down for good except ``axi_link_down``
+  and the cold restart of ``axi_credit``, where the check is off;
 * while ``rst_ni`` is low and in the release cycle and the two after it, every valid and ready output is low,
   the lanes drive zero, the sideband is idle and ``irq_o`` is low;
 * stream and coherence inputs are not ready while the die's own lanes have carried no flit for more than
@@ -233,10 +241,119 @@ a reset, a retrain or sideband loss also require ``CNT_CRC``, ``CNT_RETRAIN``, `
 rises with it and falls when it is disabled. Everywhere else ``irq_o`` must stay low, as no interrupt is
 enabled.
 
+AXI agents and model
+~~~~~~~~~~~~~~~~~~~~
+
+Each die has an AXI manager agent on its subordinate port and a memory model behind its manager port. We
+number an AXI direction by the die whose manager issues the requests, so direction A>B holds die A's requests
+to die B's memory and the responses back.
+
+The manager agent (``ag_tb_axi_mgr.sv``) issues reads and writes of every burst type and size, narrow and
+unaligned transfers, INCR bursts inside one 4 KB page and up to 64 beats, WRAP bursts of 2 to 16 beats, many
+IDs, lock, cache, prot, QoS and region at random, and a few addresses in a region that the memory answers
+with DECERR. It keeps up to 36 reads and 36 writes live, so the bridge's 32 trackers are the limit, and shows
+W beats ahead of their AW when asked. A write never overlaps a live read or write, and a read never overlaps
+a live write, so every read has one right answer. Valid, ready and payload stability are checked on R and B.
+After a reset, with traffic on, it shows one read and one write in the first cycle in which AXI lets a manager
+drive a valid.
+
+The memory model (``ag_tb_axi_mem.sv``) keeps a byte image that survives its die's reset, draws every ready
+and the response delay at random, answers IDs out of order and interleaves read beats of different IDs, and
+keeps AXI order within an ID. It can hold AWREADY low and take W beats ahead of their AW. It pairs W bursts
+with AWs in order and checks their length, strobes inside the beat lanes, stability on AW, W and AR, that no W
+beat is shown before the cycle after its AW first appeared, and that at most eight bursts have their AW shown
+and W still owed.
+
+The reference model (``ag_tb_axi_model.svh``, included in the testbench package) follows the specification:
+
+* Every AW, W beat and AR accepted must appear on the far manager port once, in acceptance order per class,
+  with every field intact. A W beat is accepted only after its AW was accepted in an earlier cycle.
+* Read data is predicted from a shadow image, updated when a write ends OKAY, for every lane of every beat.
+  RRESP and BRESP must be what the memory gives (OKAY, or DECERR in the error region), RLAST on the last
+  beat, and every response in request order within an ID.
+* A die reset, or a cleared link enable, marks the transactions then open, and those taken before the status
+  poller sees the link down, as cold. Only a cold transaction may end with SLVERR. SLVERR completions must
+  come in acceptance order, the beats of one read back to back with RDATA zero, and a write's B only after all
+  its W beats. After a cold link-up no new request may be accepted before the tracked ones are completed.
+  On the manager port a cold burst may be finished with fill beats of WSTRB and WDATA zero.
+* A write cut by a reset or a cold link-up may have reached the memory in part, so its bytes are left out of
+  later read checks until written again.
+* At the end every transaction must have completed, and ``CNT_AXI_SLVERR`` and ``CNT_AXI_WFILL`` must equal
+  the SLVERR completions and fill beats seen.
+
+``+axi_trace`` prints every accepted and shown request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 24
+
+   * - Test
+     - Seeds
+     - Checks
+     - Figures
+   * - ``axi_random``
+     - 111, 112
+     - random AXI both ways with stream and coherence, random readiness and delays on every channel, two dead
+       lanes at most; at least 200 transactions per direction
+     - completions, DECERR, R and W beats, open trackers
+   * - ``axi_isolation``
+     - 121
+     - use case four: all traffic both ways, then die B's coherence response port stalled, then its request
+       port stalled, for eight windows of 500 cycles each; every other class must deliver in every window,
+       and with the request port stalled every response class of that direction
+     - per-class counts per 4,000 cycles, free and stalled
+   * - ``axi_retrain``
+     - 131
+     - R1: twelve cycles of bit errors on one lane, then ``CTRL.retrain``; every AXI transaction must end OKAY
+       with its data (fails until replay is built)
+     - CRC errors, retrains
+   * - ``axi_peer_reset``
+     - 132
+     - R1: die B's memory holds every response, die A fills 32 read and 32 write trackers, die B is reset; all
+       64 end with SLVERR in order, ``CNT_AXI_SLVERR`` 64, ``ERR_STATUS.axi_abort``, then new traffic
+     - open trackers, SLVERR counts
+   * - ``axi_s1``
+     - 133
+     - S1: die B's memory holds AWREADY low and takes W early, die A is reset with a burst cut, the owed beats
+       are filled, then later writes pair with their own data and read back right
+     - early W beats, fill beats, ``CNT_AXI_WFILL``
+   * - ``axi_credit``
+     - 141
+     - R2: die B's class 8 head and data credits and pools written under a stalled class 8, pending shown and
+       the advertised copy kept through a warm retrain, no overflow, applied at a cold link-up by link enable;
+       a stalled class 8 then holds exactly its new reservation plus cap of the scarcer kind
+     - heads and data entries held
+   * - ``axi_goodput``
+     - 151
+     - R10: both streams saturated at x16 while die A writes and reads 64-beat bursts; five-slot messages per
+       cycle each way at least 95% of three per flit (fails, see the known issues)
+     - five-slot rate per direction, link messages, flits
+   * - ``axi_reset_a``, ``axi_reset_b``
+     - 161, 162
+     - reset of one die under all traffic, a read and a write shown in the first cycle after reset, SLVERR and
+       fill counters against the model, at least 100 transactions per direction after the cold link-up
+     - lost transactions, SLVERR, fills
+   * - ``axi_link_down``
+     - 163
+     - ``CTRL.link_en`` cleared with 64 transactions open: ``STATUS.axi_down`` at once, open and new requests
+       end with SLVERR, then a cold link-up and normal traffic
+     - SLVERR answers while down
+   * - ``regs``
+     - 171
+     - reset value of every register, PSLVERR for unmapped and unaligned addresses, read-only fields, reserved
+       bits, W1C status, RC counters cleared by a write, interrupts of a retrain and a failed training, the
+       mailbox with an overrun, and ``TIME_LO`` against ``time_o``
+     - registers checked
+   * - ``regs_saturate``
+     - 172
+     - a 16-bit marker counter saturates at 0xFFFF under one inverted lane with markers at every flit, and a
+       write clears it
+     - cycles to saturate
+
 Limits
 ~~~~~~
 
-* Bit errors on used lanes, replay, deterministic latency, time sync and the AXI4 bridge are not tested yet.
+* Bit errors on used lanes, replay, deterministic latency and time sync are not tested yet.
   ``time_o`` is checked to count cycles, which will need the sync step once time sync exists.
 * The monitor decodes the sending side only, so it sees no skew. Receive-side effects are seen through the
   model and the status registers.
@@ -245,7 +362,12 @@ Limits
 * A transfer accepted between a die's cold link-up and the next status poll that sees it not up is treated
   as droppable, so the model is lenient by at most one poll period (about ten cycles) after a reset.
 * ``CNT_DROPPED`` and ``CNT_COH_LOST`` are printed, not checked, because flits lost on the wire at a reset are
-  not counted by either die and the model cannot separate them.
+  not counted by either die and the model cannot separate them. ``CNT_AXI_RESP_DROP`` is not checked for the
+  same reason.
+* The 32-bit counters cannot reach all ones in simulation time, so only a 16-bit marker counter is driven to
+  saturation. The APB driver always writes all four byte strobes, so byte-strobe writes are not tested.
+* The AXI first-cycle access comes one cycle after the release of ``rst_ni``, the earliest cycle in which AXI
+  lets a manager drive a valid. The stream and coherence sources may already show a transfer in reset.
 
 
 Unit testbenches
@@ -541,8 +663,3 @@ feature lands.
        sync flit is stamped, lost sync acknowledge while the slave streams, share register write of three
        refused, N raised and lowered and mode toggled, die reset of slave and master
      - R3 to R7, R12, S3, S4, S6
-   * - AXI bridge
-     - bursts across a warm retrain with a lost flit, peer reset with 32 reads and 32 writes outstanding, a
-       memory taking W before AW across a peer reset, reservations changed under a stalled class, mixed AXI
-       and stream goodput, use case four with AXI traffic
-     - R1, R2, R10, S1

@@ -54,6 +54,7 @@ TB_TESTS += stream_stall:121
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := coh_data_mix:111
+TB_KNOWN_FAIL += axi_retrain:131 axi_goodput:151
 
 # Testbench lint waivers are in tb.vlt, each with its reason
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
