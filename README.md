@@ -100,7 +100,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | `coh_data_mix` fails (known failure in `make test-top`): after a cold link-up into small credits (head reserved 2, cap 16, pool 40, data reserved 1, cap 6, pool 10) the wire monitor sees payload flits with no message and no header credit, 9 in 30,000 cycles | The specification has payload flits carry messages, a credit return or both. None appear with the default credits. Not fixed yet. |
 | Replay is not built | A flit that fails its CRC is dropped and its messages and credit return are lost. A warm retrain also loses the flits in flight, which the `retrain` test allows for until replay lands. The Murphi models of the replay protocol and pipeline are done (`make model`). |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
-| The AXI4 ports have no top-level test in `make test-top` yet | The testbench still drives the AXI inputs with fixed values, which break the AXI write-last rule, and checks that the AXI outputs stay zero, so `make test-top` fails until AXI agents and tests replace that check. Until replay is built, an AXI message lost in a corrupted flit or at a warm retrain leaves its transaction open. |
+| The AXI4 ports have no top-level test in `make test-top` yet | The testbench still drives the AXI inputs with fixed values, which break the AXI write-last rule, and checks that the AXI outputs stay zero, so `make test-top` fails until AXI agents and tests replace that check. Until replay is built, an AXI message lost in a corrupted flit or at a warm retrain breaks the bridge's tracking (a transaction may never complete or a read may end early), and the design's assertions stop the simulation. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Planted faults of the units tested only at the top level are drawn but not run | Each needs a testbench build, so they run in `make mutants`, outside CI. |
 | CI takes longer than its ten-minute aim | A full `bash .ci/run` took 29 minutes on 8 cores, about 15 of them compiling one large generated C++ function of the top-level testbench. |
