@@ -299,8 +299,8 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
    * - ``axi_isolation``
      - 121
      - use case four: all traffic both ways, then die B's coherence response port stalled, then its request
-       port stalled, for eight windows of 500 cycles each; every other class must deliver in every window,
-       and with the request port stalled every response class of that direction
+       port stalled, for eight windows of 500 cycles each; every other class must deliver in every window and
+       keep at least half its unstalled rate over the stall (Isolation in the interface specification)
      - per-class counts per 4,000 cycles, free and stalled
    * - ``axi_retrain``
      - 131

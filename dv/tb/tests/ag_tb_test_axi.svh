@@ -100,8 +100,8 @@ task automatic test_axi_random();
 endtask
 
 // USE CASE FOUR
-// progress of every class in windows of 500 cycles, first with the far coherence response port stalled,
-// then with the far coherence request port stalled
+// Progress of every class in windows of 500 cycles, and at least half the unstalled rate over the stall, first
+// with the far coherence response port stalled, then with the far coherence request port stalled.
 localparam int unsigned IsoWindow = 500;
 localparam int unsigned IsoWindows = 8;
 
@@ -183,6 +183,28 @@ task automatic iso_stalled(input bit request_stalled, output iso_count_t total, 
   total = iso_diff(iso_sample(), at_start);
 endtask
 
+// every class but the stalled one keeps at least half its unstalled rate
+function automatic void iso_half(input string phase, input iso_count_t free_run, input iso_count_t stalled,
+                                 input bit request_stalled);
+  string names[12];
+  int unsigned before_stall[12];
+  int unsigned during[12];
+  names = '{"A>B stream", "A>B coh_req", "A>B coh_snp", "A>B coh_rsp", "A>B axi requests", "A>B axi responses",
+            "B>A stream", "B>A coh_req", "B>A coh_snp", "B>A coh_rsp", "B>A axi requests", "B>A axi responses"};
+  before_stall = '{free_run.stream[0], free_run.req[0], free_run.snp[0], free_run.rsp[0], free_run.axi_req[0],
+                   free_run.axi_rsp[1], free_run.stream[1], free_run.req[1], free_run.snp[1], free_run.rsp[1],
+                   free_run.axi_req[1], free_run.axi_rsp[0]};
+  during = '{stalled.stream[0], stalled.req[0], stalled.snp[0], stalled.rsp[0], stalled.axi_req[0],
+             stalled.axi_rsp[1], stalled.stream[1], stalled.req[1], stalled.snp[1], stalled.rsp[1],
+             stalled.axi_req[1], stalled.axi_rsp[0]};
+  for (int k = 0; k < 12; k++) begin
+    if (k == (request_stalled ? 1 : 3)) continue;
+    if (2 * during[k] < before_stall[k])
+      tb_error($sformatf("%s stall: %s moved %0d in %0d cycles, %0d before the stall", phase, names[k], during[k],
+                         IsoWindow * IsoWindows, before_stall[k]));
+  end
+endfunction
+
 task automatic test_axi_isolation();
   iso_count_t start;
   iso_count_t free_run;
@@ -208,6 +230,8 @@ task automatic test_axi_isolation();
   iso_stalled(1, req_stall, idle_req);
   g_die[1].g_coh[0].u_sink.ready_pct = 100;
 
+  iso_half("response", free_run, rsp_stall, 0);
+  iso_half("request", free_run, req_stall, 1);
   figures = $sformatf("per %0d cycles: free [%s] rsp_stalled [%s] req_stalled [%s]", IsoWindow * IsoWindows,
                       iso_show(free_run), iso_show(rsp_stall), iso_show(req_stall));
   axi_drain(40000);
