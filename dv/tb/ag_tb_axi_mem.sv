@@ -99,7 +99,6 @@ module ag_tb_axi_mem
   // manager port rules
   int unsigned aw_shown;          // AWs that have appeared on AWVALID
   int unsigned w_bursts_shown;    // bursts whose WLAST beat has appeared on WVALID
-  int unsigned w_burst_beats;     // beats of the open W burst that have appeared
   longint unsigned aw_first_seen[$];
   bit aw_held;
   bit w_held;
@@ -134,7 +133,6 @@ module ag_tb_axi_mem
     r_current = -1;
     aw_shown = 0;
     w_bursts_shown = 0;
-    w_burst_beats = 0;
     aw_held = 0;
     w_held = 0;
     ar_held = 0;
@@ -169,7 +167,7 @@ module ag_tb_axi_mem
     return now + 64'(wait_cycles);
   endfunction
 
-  // oldest job of each ID is eligible once due; without reordering only the oldest of all
+  // The oldest job of each ID is eligible once due. Without reordering only the oldest of all is.
   function automatic int pick(ref job_t jobs[$]);
     int eligible[$];
     bit seen[256];
@@ -211,7 +209,6 @@ module ag_tb_axi_mem
     r_current = -1;
     aw_shown = 0;
     w_bursts_shown = 0;
-    w_burst_beats = 0;
     aw_held = 0;
     w_held = 0;
     ar_held = 0;
@@ -293,13 +290,7 @@ module ag_tb_axi_mem
         w_taken++;
         axi_model.mgr_w(Dir, wdata_i, wstrb_i, wlast_i);
       end
-      if (wvalid_i === 1'b1 && !w_held) begin
-        w_burst_beats++;
-        if (wlast_i === 1'b1) begin
-          w_bursts_shown++;
-          w_burst_beats = 0;
-        end
-      end
+      if (wvalid_i === 1'b1 && !w_held && wlast_i === 1'b1) w_bursts_shown++;
 
       if (arvalid_i === 1'b1 && arready_o) begin
         job.id = arid_i;

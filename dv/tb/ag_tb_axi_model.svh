@@ -453,7 +453,7 @@ class tb_axi_model;
     void'(match_request(0, dir, id, addr, len, size, burst, lock, cache, prot, qos, region));
   endfunction
 
-  // W beat taken by the far memory; beats of a cut burst may be fills with WSTRB and WDATA zero
+  // W beat taken by the far memory. The beats of a cut burst may be fills with WSTRB and WDATA zero.
   function void mgr_w(input int unsigned dir, input logic [511:0] data, input logic [63:0] strb,
                       input logic last);
     tb_axi_txn txn;

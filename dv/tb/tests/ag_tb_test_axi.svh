@@ -1,5 +1,4 @@
 // AXI HELPERS
-localparam int unsigned StatusCreditPending = 9;
 localparam int unsigned ErrAxiAbort = 6;
 localparam int unsigned StatusAxiDown = 11;
 localparam real RateTableBeats = 0.75;  // five-slot messages per cycle at x16, three per flit
