@@ -285,6 +285,8 @@ module ag_tb_axi_mgr
       b_last_seen = {bid_i, bresp_i};
 
       // HANDSHAKES
+      if (bvalid_i === 1'b1) axi_model.end_seen(1, Dir, bid_i);
+      if (rvalid_i === 1'b1 && rlast_i === 1'b1) axi_model.end_seen(0, Dir, rid_i);
       if (awvalid_o && awready_i) begin
         axi_model.sub_aw(Dir, aw_pend[0], now);
         void'(aw_pend.pop_front());

@@ -136,6 +136,7 @@ class tb_axi_txn;
   bit dropped;                     // its own die was reset, it never completes
   bit failed;                      // SLVERR seen
   bit tracked_at_reset;            // outstanding when the far die was reset
+  bit end_shown;                   // its B, or its last R beat, has appeared on the subordinate port
   longint unsigned accepted_at;
   longint unsigned aw_at;          // cycle of the AW transfer on the subordinate port
 
@@ -210,7 +211,7 @@ class tb_axi_model;
   function void sub_aw(input int unsigned dir, input tb_axi_txn txn, input longint unsigned now);
     if (b_slverr_seen[dir])
       foreach (wr_out[dir][k])
-        if (wr_out[dir][k].tracked_at_reset) begin
+        if (wr_out[dir][k].tracked_at_reset && !wr_out[dir][k].end_shown) begin
           tb_error($sformatf("%s: AW accepted before write %0d, tracked at the cold link-up, got its B", tag(dir),
                              wr_out[dir][k].serial));
           break;
@@ -235,6 +236,7 @@ class tb_axi_model;
     if (last !== (txn.w_accepted == int'(txn.len)))
       tb_error($sformatf("%s: agent gave WLAST %0b on beat %0d of %s", tag(dir), last, txn.w_accepted, txn.show()));
     txn.w_accepted++;
+    if (trace) $display("%0t %s: W beat %0d of %s accepted", $time, tag(dir), txn.w_accepted - 1, txn.show());
   endfunction
 
   function void sub_ar(input int unsigned dir, input tb_axi_txn txn, input longint unsigned now);
@@ -244,7 +246,7 @@ class tb_axi_model;
     logic [63:0] known;
     if (r_slverr_seen[dir])
       foreach (rd_out[dir][k])
-        if (rd_out[dir][k].tracked_at_reset) begin
+        if (rd_out[dir][k].tracked_at_reset && !rd_out[dir][k].end_shown) begin
           tb_error($sformatf("%s: AR accepted before read %0d, tracked at the cold link-up, got its last beat",
                              tag(dir), rd_out[dir][k].serial));
           break;
@@ -297,6 +299,14 @@ class tb_axi_model;
           return;
         end
     end
+  endfunction
+
+  // A response on BVALID, or a last beat on RVALID, ends its transaction's hold on new requests before its
+  // transfer, as it frees the tracker.
+  function void end_seen(input bit write, input int unsigned dir, input logic [7:0] id);
+    tb_axi_txn txn;
+    txn = oldest(write, dir, id);
+    if (txn != null) txn.end_shown = 1;
   endfunction
 
   // a read ended with SLVERR must be the oldest still tracked, and no read may run alongside it
@@ -365,6 +375,7 @@ class tb_axi_model;
       tb_error($sformatf("%s: B id=%02h resp=%0d with no write of that ID outstanding", tag(dir), id, resp));
       return;
     end
+    if (trace) $display("%0t %s: B resp=%0d for %s", $time, tag(dir), resp, txn.show());
     if (txn.w_accepted <= int'(txn.len))
       tb_error($sformatf("%s: B for %s after %0d of its W beats", tag(dir), txn.show(), txn.w_accepted));
     if (resp === AxiSlvErr) begin

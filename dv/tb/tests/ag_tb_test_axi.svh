@@ -358,8 +358,8 @@ task automatic test_axi_s1();
   g_die[0].u_axi_mgr.issue_pct = 50;
   // W beats trickle in, so the reset cuts a burst that the memory has begun to take
   g_die[0].u_axi_mgr.valid_pct = 10;
-  g_die[0].u_axi_mgr.min_len = 6;
-  g_die[0].u_axi_mgr.max_len = 12;
+  g_die[0].u_axi_mgr.min_len = 12;
+  g_die[0].u_axi_mgr.max_len = 16;
   g_die[0].u_axi_mgr.fixed_pct = 0;
   g_die[0].u_axi_mgr.wrap_pct = 0;
   g_die[0].u_axi_mgr.long_pct = 0;
