@@ -274,7 +274,8 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
 * A die reset, or a cleared link enable, marks the transactions then open, and those taken before the status
   poller sees the link down, as cold. Only a cold transaction may end with SLVERR. SLVERR completions must
   come in acceptance order, the beats of one read back to back with RDATA zero, and a write's B only after all
-  its W beats. After a cold link-up no new request may be accepted before the tracked ones are completed.
+  its W beats. After a cold link-up no new request may be accepted before the last response of every tracked
+  one has appeared on the port.
   On the manager port a cold burst may be finished with fill beats of WSTRB and WDATA zero.
 * A write cut by a reset or a cold link-up may have reached the memory in part, so its bytes are left out of
   later read checks until written again.
