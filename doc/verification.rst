@@ -339,6 +339,11 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
      - ``CTRL.link_en`` cleared with 64 transactions open: ``STATUS.axi_down`` at once, open and new requests
        end with SLVERR, then a cold link-up and normal traffic
      - SLVERR answers while down
+   * - ``axi_resp_drop``
+     - 164
+     - die B's memory answers die A's 32 reads and 32 writes only after the cold link-up that die A's reset
+       causes, so die B's ``CNT_AXI_RESP_DROP`` must equal the R beats and B responses the memory gave
+     - responses drained
    * - ``regs``
      - 171
      - reset value of every register, PSLVERR for unmapped and unaligned addresses, read-only fields, reserved
@@ -363,8 +368,8 @@ Limits
 * A transfer accepted between a die's cold link-up and the next status poll that sees it not up is treated
   as droppable, so the model is lenient by at most one poll period (about ten cycles) after a reset.
 * ``CNT_DROPPED`` and ``CNT_COH_LOST`` are printed, not checked, because flits lost on the wire at a reset are
-  not counted by either die and the model cannot separate them. ``CNT_AXI_RESP_DROP`` is not checked for the
-  same reason.
+  not counted by either die and the model cannot separate them. ``CNT_AXI_RESP_DROP`` is checked exactly only
+  in ``axi_resp_drop``, where no response is on the wire at the reset, for the same reason.
 * The 32-bit counters cannot reach all ones in simulation time, so only a 16-bit marker counter is driven to
   saturation. The APB driver always writes all four byte strobes, so byte-strobe writes are not tested.
 * The AXI first-cycle access comes one cycle after the release of ``rst_ni``, the earliest cycle in which AXI

@@ -215,6 +215,11 @@ module ag_tb_axi_mem
     aw_new = 1;
   endfunction
 
+  function automatic bit quiet();
+    return aw_jobs.size() == 0 && w_beats.size() == 0 && b_jobs.size() == 0 && r_jobs.size() == 0 && !bvalid_o &&
+           !rvalid_o;
+  endfunction
+
   always @(posedge clk_i) begin
     job_t job;
     wbeat_t beat;

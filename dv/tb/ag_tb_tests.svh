@@ -481,6 +481,7 @@ class ag_tb_tests;
       "axi_reset_a":     test_axi_die_reset(DieA);
       "axi_reset_b":     test_axi_die_reset(DieB);
       "axi_link_down":   test_axi_link_down();
+      "axi_resp_drop":   test_axi_resp_drop();
       "regs":            test_regs();
       "regs_saturate":   test_regs_saturate();
 

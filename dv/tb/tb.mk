@@ -43,7 +43,7 @@ TB_TESTS += axi_retrain:131 axi_peer_reset:132 axi_s1:133
 TB_TESTS += axi_credit:141
 TB_TESTS += axi_goodput:151
 TB_TESTS += axi_reset_a:161 axi_reset_b:162
-TB_TESTS += axi_link_down:163
+TB_TESTS += axi_link_down:163 axi_resp_drop:164
 TB_TESTS += regs:171 regs_saturate:172
 
 # receive buffer

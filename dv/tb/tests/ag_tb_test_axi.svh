@@ -694,3 +694,57 @@ task automatic test_axi_link_down();
   figures = $sformatf("open_at_disable=%0d answered_while_down=%0d relink=%0d after=%0d %s", open_at_disable,
                       answered_down, relink, axi_done(0) + axi_done(1) - done_before, axi_figures());
 endtask
+
+// RESPONSES DROPPED BY THE MANAGER PORT
+// Die B's memory answers only well after the cold link-up that die A's reset causes, so every response it
+// gives for die A's old requests is taken while die B's manager port drains, and CNT_AXI_RESP_DROP of die B
+// must count each R beat and B exactly.
+task automatic test_axi_resp_drop();
+  longint unsigned start;
+  longint unsigned relink;
+  int unsigned given_before;
+  int unsigned given_after;
+  logic [31:0] dropped;
+  bring_up(1'b0, 0, 1'b0, WIDTH_X16);
+  g_die[1].u_axi_mem.delay_min = 4000;
+  g_die[1].u_axi_mem.delay_max = 6000;
+  g_die[0].u_axi_mgr.issue_pct = 100;
+  g_die[0].u_axi_mgr.max_reads = AxiTrackers;
+  g_die[0].u_axi_mgr.max_writes = AxiTrackers;
+  g_die[0].u_axi_mgr.valid_pct = 100;
+  g_die[0].u_axi_mgr.max_len = 8;
+  g_die[0].u_axi_mgr.long_pct = 0;
+  g_die[0].u_axi_mgr.err_pct = 0;
+  axi_enable(1, 0);
+  start = cycle;
+  while ((axi_model.rd_out[0].size() < AxiTrackers || axi_model.wr_out[0].size() < AxiTrackers) &&
+         cycle - start < 20000)
+    @(posedge clk);
+  axi_enable(0, 0);
+  repeat (100) @(posedge clk);
+  given_before = g_die[1].u_axi_mem.r_given + g_die[1].u_axi_mem.b_given;
+
+  reset_die(DieA, 20);
+  wait_link_up(200000, relink);
+  start = cycle;
+  while (!g_die[1].u_axi_mem.quiet() && cycle - start < 20000) @(posedge clk);
+  repeat (200) @(posedge clk);
+  given_after = g_die[1].u_axi_mem.r_given + g_die[1].u_axi_mem.b_given - given_before;
+  reg_read(DieB, RegCntRespDrop, dropped);
+  if (given_before != 0) tb_error($sformatf("die B's memory answered %0d times before the reset", given_before));
+  if (given_after == 0) tb_error("die B's memory gave no response after the reset of die A");
+  if (dropped != given_after)
+    tb_error($sformatf("die B: CNT_AXI_RESP_DROP %0d, its memory gave %0d R beats and B responses while draining",
+                       dropped, given_after));
+
+  // then normal service
+  g_die[1].u_axi_mem.delay_min = 2;
+  g_die[1].u_axi_mem.delay_max = 40;
+  axi_enable(1, 1);
+  repeat (3000) @(posedge clk);
+  axi_drain(40000);
+  axi_counter_check();
+  health_check(0);
+  figures = $sformatf("responses_drained=%0d CNT_AXI_RESP_DROP_B=%0d relink=%0d %s", given_after, dropped, relink,
+                      axi_figures());
+endtask
