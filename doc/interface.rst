@@ -1014,8 +1014,9 @@ At a cold link-up, in the cycle given under Cold and warm link-up, the subordina
 * Every tracked write is completed with one B with BRESP SLVERR and its BID, in AW acceptance order. Its
   owed W beats are still accepted (with ``s_axi_wready_o`` high even while the link is down) and dropped, and
   its B is given only once all its W beats have been accepted.
-* No new AW (or AR) is accepted until every write (or read) tracked at the cold link-up has been given its
-  B (or its last R beat).
+* No new AW (or AR) is accepted until the B (or the last R beat) of every write (or read) tracked at the cold
+  link-up has first appeared on the port, which is when its tracker is freed. The new request may be
+  accepted in the cycle in which that response is taken.
 
 Read and write completions are independent of each other. SLVERR completions start in the cycle after the
 cold link-up, give at most one R beat and one B per cycle, and wait for ``s_axi_rready_i`` and
