@@ -88,7 +88,7 @@ wire delay and lane faults.
 | Planted faults of ag_lane and ag_rxbuf | all killed or proved equivalent | 5 killed, 1 waived as equivalent | `make mutants-ci` |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s | `make model` |
 
-`make test-top` runs 38 tests: 35 pass and the 3 listed below fail. `make test-unit` runs 21 tests, which all
+`make test-top` runs 39 tests: 36 pass and the 3 listed below fail. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
 
 ## Known issues
