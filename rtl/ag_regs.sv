@@ -45,6 +45,8 @@ module ag_regs
     input  logic [     RxBufAw:0]      rxbuf_used_i,
     input  logic [     RxBufAw:0]      rxbuf_data_used_i,
     input  logic                       rxbuf_overflow_i,
+    input  logic                       rx_locked_i,
+    input  logic                       axi_down_i,
 
     // EVENTS
     input logic                rx_crc_err_i,
@@ -52,6 +54,9 @@ module ag_regs
     input logic [         2:0] stream_drop_i,    // beats this cycle
     input logic                stream_abort_i,
     input logic [         3:0] coh_lost_i,       // messages this cycle
+    input logic [         1:0] axi_slverr_i,     // transactions this cycle
+    input logic                axi_wfill_i,
+    input logic [         3:0] axi_resp_drop_i,  // responses this cycle
 
     // REPLAY
     output logic [15:0] replay_timeout_o,
@@ -93,7 +98,7 @@ module ag_regs
   localparam int unsigned CntW = 32;
   localparam int unsigned MarkerCntW = 16;
   localparam int unsigned IncW = 6;
-  localparam int unsigned NumCnt = 7;
+  localparam int unsigned NumCnt = 10;
   localparam int unsigned CntCrc = 0;
   localparam int unsigned CntRetrain = 1;
   localparam int unsigned CntTrainFail = 2;
@@ -101,6 +106,9 @@ module ag_regs
   localparam int unsigned CntAborted = 4;
   localparam int unsigned CntCohLost = 5;
   localparam int unsigned CntSbDrop = 6;
+  localparam int unsigned CntAxiSlverr = 7;
+  localparam int unsigned CntAxiWfill = 8;
+  localparam int unsigned CntRespDrop = 9;
   localparam int unsigned NumReplayCnt = 4;
   localparam int unsigned RcNak = 0;
   localparam int unsigned RcReplay = 1;
@@ -124,7 +132,10 @@ module ag_regs
   typedef struct packed {
     logic [6:0]  rsvd;
     logic [8:0]  rxbuf_used;
-    logic [5:0]  rsvd0;
+    logic [2:0]  rsvd0;
+    logic        synced;
+    logic        axi_down;
+    logic        locked;
     logic        credit_pending;
     logic        reversed;
     logic        cold;
@@ -134,7 +145,10 @@ module ag_regs
   } status_reg_t;
 
   typedef struct packed {
-    logic [25:0] rsvd;
+    logic [22:0] rsvd;
+    logic        det_min;
+    logic        det_refused;
+    logic        axi_abort;
     logic        coh_lost;
     logic        stream_abort;
     logic        stream_drop;
@@ -289,6 +303,8 @@ module ag_regs
     status_word.cold           = status_i.cold;
     status_word.reversed       = status_i.reversed;
     status_word.credit_pending = adv_pending_q != adv_q;
+    status_word.locked         = rx_locked_i;
+    status_word.axi_down       = axi_down_i;
     status_word.rxbuf_used     = rxbuf_used_i;
 
     mbox_word                  = '0;
@@ -376,6 +392,9 @@ module ag_regs
       RegCntAborted:    rd_data = cnt_q[CntAborted];
       RegCntCohLost:    rd_data = cnt_q[CntCohLost];
       RegCntSbDrop:     rd_data = cnt_q[CntSbDrop];
+      RegCntAxiSlverr:  rd_data = cnt_q[CntAxiSlverr];
+      RegCntAxiWfill:   rd_data = cnt_q[CntAxiWfill];
+      RegCntRespDrop:   rd_data = cnt_q[CntRespDrop];
       RegTimeLo:        rd_data = time_i[31:0];
       RegTimeHi:        rd_data = time_hi_q;
       RegMboxTxLo:      rd_data = mbox_tx_lo_q;
@@ -595,6 +614,9 @@ module ag_regs
     cnt_inc[CntAborted]     = IncW'(stream_abort_i);
     cnt_inc[CntCohLost]     = IncW'(coh_lost_i) + IncW'(replay_drop_coh_i);
     cnt_inc[CntSbDrop]      = IncW'(sb_drop);
+    cnt_inc[CntAxiSlverr]   = IncW'(axi_slverr_i);
+    cnt_inc[CntAxiWfill]    = IncW'(axi_wfill_i);
+    cnt_inc[CntRespDrop]    = IncW'(axi_resp_drop_i);
 
     cnt_clear               = '0;
     cnt_clear[CntCrc]       = wr_en && paddr_i == RegCntCrc;
@@ -604,6 +626,9 @@ module ag_regs
     cnt_clear[CntAborted]   = wr_en && paddr_i == RegCntAborted;
     cnt_clear[CntCohLost]   = wr_en && paddr_i == RegCntCohLost;
     cnt_clear[CntSbDrop]    = wr_en && paddr_i == RegCntSbDrop;
+    cnt_clear[CntAxiSlverr] = wr_en && paddr_i == RegCntAxiSlverr;
+    cnt_clear[CntAxiWfill]  = wr_en && paddr_i == RegCntAxiWfill;
+    cnt_clear[CntRespDrop]  = wr_en && paddr_i == RegCntRespDrop;
 
     for (int unsigned p = 0; p < NumLanes; p++) begin
       marker_clear[p] = wr_en && paddr_i == RegCntMarker0 + 12'(4 * p);
@@ -663,6 +688,7 @@ module ag_regs
     err_set.stream_drop    = (stream_drop_i != '0) || (replay_drop_stream_i != '0);
     err_set.stream_abort   = stream_abort_i;
     err_set.coh_lost       = (coh_lost_i != '0) || (replay_drop_coh_i != '0);
+    err_set.axi_abort      = axi_slverr_i != '0 || axi_wfill_i || axi_resp_drop_i != '0;
 
     int_set                = '0;
     int_set.link_up        = status_i.up && !up_q;

@@ -421,6 +421,8 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_replay.svh"
 
   // AXI bridge
+  `include "tests/ag_tb_test_axi.svh"
+  `include "tests/ag_tb_test_regs.svh"
 
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
@@ -495,6 +497,19 @@ class ag_tb_tests;
       "replay_window":          test_replay_window();
 
       // AXI bridge
+      "axi_random":      test_axi_random();
+      "axi_isolation":   test_axi_isolation();
+      "axi_retrain":     test_axi_retrain();
+      "axi_peer_reset":  test_axi_peer_reset();
+      "axi_s1":          test_axi_s1();
+      "axi_credit":      test_axi_credit();
+      "axi_goodput":     test_axi_goodput();
+      "axi_reset_a":     test_axi_die_reset(DieA);
+      "axi_reset_b":     test_axi_die_reset(DieB);
+      "axi_link_down":   test_axi_link_down();
+      "axi_resp_drop":   test_axi_resp_drop();
+      "regs":            test_regs();
+      "regs_saturate":   test_regs_saturate();
 
       // receive buffer
       "coh_data_mix":    test_coh_data_mix();

@@ -10,8 +10,10 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_stream_sink.sv \
            $(TB_DIR)/ag_tb_coh_src.sv \
            $(TB_DIR)/ag_tb_coh_sink.sv \
+           $(TB_DIR)/ag_tb_axi_mgr.sv \
+           $(TB_DIR)/ag_tb_axi_mem.sv \
            $(TB_DIR)/ag_tb_top.sv
-TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
+TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/ag_tb_axi_model.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
 
 # test name and fixed seed, one line per test or group
@@ -47,6 +49,14 @@ TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrai
 TB_TESTS += replay_idle:326 replay_window:327
 
 # AXI bridge
+TB_TESTS += axi_random:111 axi_random:112
+TB_TESTS += axi_isolation:121
+TB_TESTS += axi_retrain:131 axi_peer_reset:132 axi_s1:133
+TB_TESTS += axi_credit:141
+TB_TESTS += axi_goodput:151
+TB_TESTS += axi_reset_a:161 axi_reset_b:162
+TB_TESTS += axi_link_down:163 axi_resp_drop:164
+TB_TESTS += regs:171 regs_saturate:172
 
 # receive buffer
 TB_TESTS += coh_data_mix:111
@@ -57,6 +67,7 @@ TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := reset_b:62
+TB_KNOWN_FAIL += axi_goodput:151
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.

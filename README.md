@@ -8,7 +8,7 @@ clock. Traffic travels in 256-byte flits of fifteen 16-byte slots with a CRC-32 
  protocol ports                                                                  16+2 lanes
  AXI4-Stream   +----------+ class  +---------+ picks  +---------+ beats  +---------+ 32 bits
  coherence x3  | ag_proto |------->| ag_arb  |------->| ag_flit |------->| ag_lane |=========>
- AXI4 (later)  |          |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
+ AXI4 x2       |          |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
  <------------>+----------+ queues | rx buf  | msgs   | framing |        | repair  |
                                    +---------+        +---------+        +---------+
                                         ^ cold start      ^ control flits     ^ mode, maps
@@ -50,12 +50,17 @@ The C register header is `sw/ag_regs.h`.
   linked list per class.
 - AXI4-Stream in and out, and the coherence request, snoop and response ports, with the cold link-up rules
   (cut stream packets are ended with an abort beat and never merged).
-- APB registers for control, status, thresholds, weights, credits (held pending until a cold link-up),
-  counters, interrupts, time snapshot and the sideband mailbox.
+- AXI4 subordinate and manager ports (512-bit data, 8-bit IDs, every burst type and size passed through) with
+  32 reads and 32 writes tracked in acceptance and ID order. A warm retrain keeps every tracker. A cold
+  link-up, or a link down for good, completes what is outstanding with SLVERR in acceptance order. The manager
+  port shows W beats only after their AW, finishes owed bursts with zero strobes and drains stale responses.
+- APB registers for control, status, thresholds, weights, protocol enables, credits (held pending until a
+  cold link-up), counters including the AXI abort counts, interrupts, time snapshot and the sideband mailbox.
 - The time output counts cycles from reset.
 
 The AXI4 subordinate and manager ports hold every valid and ready output low and drive zero. Deterministic
 latency and time sync are not built yet (see the known issues).
+Replay, deterministic latency and time sync are not built yet (see the known issues).
 
 ## Build and test
 
@@ -112,6 +117,7 @@ delayed lane, with the other lanes' skew on top.
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s, 3.1 M states in 93 s (all threads); 353 s and 330 s with `--threads 2` at a load of 13 | `make model` |
 
 `make test-top` runs 27 tests: 26 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
+`make test-top` runs 39 tests: 36 pass and the 3 listed below fail. `make test-unit` runs 21 tests, which all
 pass. Synthesis and timing have not been run yet.
 `make test-top` runs 25 tests: 24 pass and the 1 listed below fails. `make test-unit` runs 21 tests, which all
 pass. The synthesis figures are from the design before the receive buffer was split into head and data
@@ -166,7 +172,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | A message in `ag_arb`'s output stage at a cold link-up is dropped without a count | The specification counts every stream beat and coherence message that left the transmit queue and was not acknowledged. `ag_flit` counts the packer images and the unacked flits, but sees the arbiter's stage only through `pick_valid`, which is low while the link is down. An output of the stage's valid bit from `ag_arb` is needed. |
 | The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up. The hold was cut to the cycles from the flit choice to its launch and is covered by assertions in `ag_flit_send`. |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO and N are later work. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
-| AXI4 subordinate and manager ports are not built | They hold every valid and ready low and drive zero. |
+| `axi_retrain` fails (known failure in `make test-top`): a warm retrain after a few corrupted flits stops on a tracker assertion of the AXI ports | Until replay is built, the AXI messages in lost flits are lost and the outcome at the ports is not specified, so the test waits for replay. |
+| `axi_goodput` fails (known failure in `make test-top`): mixed AXI and stream traffic at x16 reaches 0.681 five-slot messages per cycle A to B against 0.75 in the rate table | About one payload flit in four carries a credit link message in place of a third data message, although the spare-room and urgency rules should rarely send one. Not decided yet. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. A pre-layout estimate gave 860 ps of slack on it. Synthesis of the whole design has not been run. |
 | Planted fault M05 of `ag_rxbuf` no longer applies (`make mutants-ci` reports it as line-gone) | Its line went with the rewrite of the receive buffer into head and data stores. `ag_rxbuf` has no planted fault in CI until new rows are drawn. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gives it +2,009 ps of slack at WC before placement. |
