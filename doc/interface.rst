@@ -104,8 +104,6 @@ which both are high, and valid never waits for ready).
        the same as ``rx_*`` out
      - opaque messages, one class per port
 
-The AXI4 subordinate and manager ports are specified below but are not yet built. In this release they hold
-every valid and ready output low and every other output at zero.
 
 Flit format
 -----------
@@ -177,9 +175,11 @@ Flit kinds:
   map marks slot 0 as the head of a one-slot message. They are not sequenced.
 
 In idle and control flits the sequence field holds the sequence of the next payload flit the sender will
-send. The ack sequence is the sequence of the last payload flit accepted (ack kind 1), or ack kind 0 before
-any has been accepted. Sequence numbers are 8 bits and start from 0 after reset and after every cold link-up.
-The credit fields of idle and control flits are zero.
+send, which during a replay is the next replayed one. The ack fields give the receiving side of the sending
+die: ack kind 0 while its up flag is clear, otherwise ack kind 1 (ack) or 2 (nak) with the ack sequence set to
+its expected sequence, the sequence of the next payload flit it will accept. Sequence numbers are 8 bits and
+start from 0 after reset and after every cold link-up. The credit fields of idle and control flits are
+zero. The rules for sequences, acks and naks are given under Replay.
 
 Messages
 --------
@@ -386,10 +386,12 @@ Default configuration and wire delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The link supports a wire delay of up to 40 cycles in each direction, counted from a lane word leaving one die's
-``lane_tx_o`` to its arrival at the other die's ``lane_rx_i``. This covers the range of the time transfer (8 to
-40 cycles). The reset values of the credit registers reserve 4 head credits for every class and 4 data credits
-for each data class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class
-at 128 shared credits of each kind. With both dies at these values and any wire delay up to 40 cycles:
+``lane_tx_o`` to the arrival of the least delayed lane at the other die's ``lane_rx_i``. The lane skew of up to
+96 UI comes on top of it. This covers the range of the time transfer (8 to 40 cycles).
+
+The reset values of the credit registers reserve 4 head credits for every class and 4 data credits for each data
+class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class at 140 shared
+head credits and 128 shared data credits. With both dies at these values and any wire delay up to 40 cycles:
 
 * A class alone reaches its full rate at x16, which is one message per cycle for one-slot messages and three
   five-slot messages per flit (0.75 per cycle).
@@ -567,7 +569,7 @@ payload bits are sent as zero and ignored on receipt.
    * -
      -
      - 34:27
-     - expected sequence, the next payload sequence the sender expects to receive (for replay, later work)
+     - expected sequence, the next payload sequence the sender expects to receive (see Replay)
    * -
      -
      - 26:18
@@ -762,7 +764,8 @@ all nineteen of the peer's messages:
 4. The die commits when a good flit with the up flag arrives while its own up flag is set. It enters up,
    clears its cold flag and its count of failed trainings, and only now sends payload flits.
 
-A warm link-up keeps queues, buffer contents, sequence numbers and credits. The cold flag is set by reset, by
+A warm link-up keeps queues, buffer contents, sequence numbers, the replay buffer and credits. The cold flag
+is set by reset, by
 ``CTRL.link_en`` at 0, after ``COLD_AFTER`` failed trainings in a row, and on leaving request when the peer's
 train request carried the cold flag. Only a commit clears it. Because a die keeps its cold flag until it
 commits, a training that breaks after one die has cold-started and before the other has committed is cold
@@ -789,6 +792,9 @@ From up a die retrains on any of these:
      - yes
    * - register
      - ``CTRL.retrain`` is written with 1
+     - yes
+   * - replay limit
+     - more than ``REPLAY_TIMEOUT.limit`` replays start while the oldest unacked payload flit stays the same
      - yes
    * - peer
      - a retrain message, or a new train request
@@ -867,9 +873,143 @@ Up to three CRC errors can arise in one cycle. They are queued and counted one p
 When a die leaves flit mode (a retrain, link enable cleared, or a reset), the flit on its lanes may be cut
 short in any beat. The peer drops it as a CRC failure. Every flit that is sent whole carries good CRCs.
 
-Until replay is built, a payload flit lost to a CRC failure is not resent, and its messages and credit return
-are lost. This includes the payload flits in flight in either direction when the link drops for a warm
-retrain.
+A payload flit lost to a CRC failure is resent by replay, so its messages and its credit return arrive once
+and in order. The same holds for the payload flits in flight in either direction when the link drops for a
+warm retrain.
+
+Replay
+------
+
+Replay is go-back-N over payload flits with 8-bit sequence numbers. Sequence arithmetic is modulo 256. For
+two sequences ``a`` and ``b``, ``b - a`` below means ``(b - a) mod 256``.
+
+Sender
+~~~~~~
+
+The sender numbers each new payload flit with its next sequence ``N`` and keeps it in its replay buffer until
+it is acknowledged. The oldest unacked sequence is ``O``, and at most 32 payload flits are unacked
+(``N - O <= 32``). With 32 unacked, no new payload flit is sent, and idle and control flits keep flowing. A
+resent flit is the original byte for byte except the ack kind, the ack sequence, the up flag and both CRCs,
+which are regenerated on every send. Its sequence, flit kind, credit class and count, slot map and slots are
+those of the first send, so a credit return in it still counts once.
+
+Each ack or nak sequence ``x`` that reaches the sender (a header of a good flit that carries the up flag, a nak
+word, or the peer's expected sequence at a link-up) is classified against ``O`` and ``N``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - ``x - O <= N - O``
+     - Every flit before ``x`` is acknowledged, and ``O`` becomes ``x``. A nak with ``x != N`` also restarts
+       transmission from ``x`` (below).
+   * - ``O - x`` from 1 to 32
+     - Stale, ignored whole. A nak word can overtake a flit whose header carries an older ack.
+   * - any other
+     - Ignored whole. The peer never sends it.
+
+A restart from ``x`` makes ``x`` the next flit to send, and the flits ``x`` to ``N - 1`` are resent in order
+from the next flit boundary on, ahead of waiting control messages and new payload. New payload follows once
+they are sent. A restart during a replay starts the replay again from its own sequence. An ack that passes the
+next flit to send moves the replay on to the ack. These events restart transmission:
+
+* A nak word or a header nak, unless it names the sequence of the last restart and arrives within two flit
+  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges.
+* The replay timeout. When flits are unacked and ``O`` has not moved for ``REPLAY_TIMEOUT.timeout`` cycles in
+  which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
+  change of ``O`` and at every restart.
+* A link-up, where the peer's expected sequence is taken as an ack and, if it differs from ``N``, as a restart.
+
+Every restart from a sequence other than ``N`` is counted in ``CNT_REPLAY``. The restarts since ``O`` last
+moved are counted as well, and when this count exceeds ``REPLAY_TIMEOUT.limit`` (unless the limit is 0) the
+die retrains, counting the retrain in ``CNT_RETRAIN`` and ``CNT_REPLAY_RETRAIN``.
+
+Pacing. A flit packed at a narrow width may be resent at a wider one. The pacing rule of Messages holds for
+resent flits as well, with ``m`` the number of messages in the resent flit, so the receiver never extracts
+more than one message per cycle.
+
+Receiver
+~~~~~~~~
+
+The receiver keeps its expected sequence ``E``. It looks at a flit only when the flit passes both CRCs and
+the error rules, carries the up flag, and the receiver's own up flag is set. Flits that fail any of these
+conditions cause no nak. For such a flit with sequence ``s``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - payload flit with ``s = E``
+     - Accepted, its messages and credit return are delivered, and ``E`` becomes ``E + 1``.
+   * - payload flit with ``E - s`` from 1 to 32
+     - Duplicate. Its messages and credit return are dropped, and its ack fields are used.
+   * - any flit with ``s - E`` from 1 to 32
+     - A payload flit was lost. Its messages and credit return are dropped, its ack fields are used, and the
+       receiver starts to nak if it is not naking already.
+   * - any other
+     - Only the ack fields are used.
+
+While naking, the receiver sends ack kind 2 in every header, and it stops when the flit ``E`` is accepted. On
+starting to nak it requests one nak word on its lanes at once. The nak word carries ``E`` as it stands when
+the word is sent, and a request not yet sent is withdrawn when the flit ``E`` is accepted. If the receiver is
+still naking ``NAK_TIMER`` cycles after its last nak word request, it requests another. Every nak word sent
+is counted in ``CNT_NAK``. A nak word waits while a control flit is between its stamp and its launch (see
+Link messages), and a marker comes first when both fall in one slot.
+
+Retrain, link-up and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A warm retrain keeps the replay buffer, ``N``, ``O``, ``E`` and the credits. A payload flit that was numbered
+before the link dropped is kept and resent, even if it never left the lanes in full. At the link-up each die
+sends its ``E`` in the link-up message, and the peer takes it as an ack and restarts from it (above), so every
+message sent before, during and after a warm retrain arrives once and in order, at the new width. A die stops
+naking at every link-up.
+
+A cold link-up drops the replay buffer and sets ``N``, ``O`` and ``E`` to zero on both dies. The messages in
+payload flits that the die sent and the peer had not acknowledged, and those that had left the transmit queue
+but were not yet in a sent flit, are dropped with the queues and counted as set out for each port.
+
+A reset of die A is a cold link-up for die B. It loses these transfers and no others:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Direction
+     - Transfers lost
+     - Counted
+   * - accepted on A, for B
+     - every transfer accepted by A's ports and not delivered on B's ports by the cold link-up, including the
+       ones B held in its receive buffer. Those already in B's output FIFOs are still delivered.
+     - not counted
+   * - accepted on B, for A
+     - the transfers still in B's transmit queues, or in B's payload flits that A had not acknowledged to B,
+       at the cold link-up (stream beats and coherence messages)
+     - on B: stream in ``CNT_DROPPED``, coherence in ``CNT_COH_LOST``
+   * - accepted on B, for A
+     - the transfers A had acknowledged but not delivered on its ports when its reset began
+     - not counted
+
+An acknowledgement counts here when it reached B before the cold link-up, in a good flit or in a nak word.
+The counters follow this rule, so a transfer that A delivered but had not yet acknowledged to B is counted
+although it was not lost. Both counts can be predicted from the wire and the ports alone. AXI transactions cut by a cold link-up are completed as set out
+under AXI4 ports and are not counted.
+
+Replay start
+~~~~~~~~~~~~
+
+When a receiver starts to nak, the first word of the first resent flit is on the sender's ``lane_tx_o`` no
+later than the flit round trip plus 8 cycles after the nak decision, at every width and wire delay. A
+testbench observes both ends on the sender's ``lane_tx_o``. With ``F`` the first flit after the lost one that
+the receiver takes (good, with the up flag), ``L`` the cycle of the first word of ``F`` on the sender's
+``lane_tx_o``, ``D`` and ``R`` the ``RTT.one_way`` and ``RTT.rtt`` fields and ``W`` the flit time (4, 8 or 16
+cycles), the nak decision is cycle ``L + D + W + 2``, and the first resent word must appear by cycle
+``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit, so a test that
+measures it forces the gap into that case too.
 
 Reset
 -----
@@ -883,8 +1023,8 @@ completes at the fourth rising edge at the earliest. Like any read it returns th
 before it completes. The stream and coherence inputs accept nothing until the link is up. With link enable at
 its reset value of 1 the die starts training at once, as a cold link-up.
 
-The peer sees a reset of this die as a lost link followed by a cold link-up. Traffic in flight in either
-direction may be lost at that cold link-up, within the rules of each port.
+The peer sees a reset of this die as a lost link followed by a cold link-up. The transfers in flight that
+the reset loses, and the counts the peer keeps of them, are listed under Replay.
 
 Stream port
 -----------
@@ -896,7 +1036,8 @@ and the transmit queue had room after that cycle's transfers. The one exception 
 a cold link-up, described below. ``m_axis`` supports full backpressure, and a beat stays unchanged until it is
 taken. When the link drops for a warm retrain, queued beats wait and none is dropped from the queue.
 
-At a cold link-up the transmit queue is dropped, together with a beat accepted in the cold link-up cycle. If
+At a cold link-up the transmit queue is dropped, together with a beat accepted in the cold link-up cycle and
+every beat that had left the queue and was not acknowledged by the peer (see Replay). If
 an input packet was open (a beat without TLAST was accepted since the last TLAST), the remaining input beats of
 that packet are accepted and dropped up to and including its TLAST, with ``s_axis_tready_o`` high even while
 the link is down or the stream is disabled. Every dropped beat is counted in ``CNT_DROPPED``. On the output,
@@ -915,22 +1056,167 @@ flag, and ``coh_*_rx_data_o`` is zero when it is clear. A class that is not drai
 stalled response port never blocks the request or snoop ports, and the reverse.
 
 At a cold link-up the messages in the three transmit queues are dropped, together with a message accepted in
-the cold link-up cycle, and each is counted in ``CNT_COH_LOST``. Messages already received are still
-delivered.
+the cold link-up cycle and every message that had left the queues and was not acknowledged by the peer (see
+Replay), and each is counted in ``CNT_COH_LOST``. Messages already received are still delivered.
 
-AXI4 ports (not yet built)
---------------------------
+AXI4 ports
+----------
 
-The subordinate port forwards AW, W and AR in their classes and returns R and B. It allows 32 reads and 32
-writes outstanding, tracking each by ID, length and beats returned. During a warm retrain it holds ready low
-and keeps its trackers. At a cold link-up, or while the link is down for good, it completes every outstanding
-transaction with SLVERR in acceptance order, accepts and drops owed W beats, and answers new requests with
-SLVERR.
+Each die has an AXI4 subordinate port (``s_axi_*``), which takes requests from a local manager and forwards
+them to the far die, and an AXI4 manager port (``m_axi_*``), which issues the far die's requests to local
+memory. Data is 512 bits and IDs are 8 bits. AW and AR travel in classes 0 and 2, W in class 1, R in class 3
+and B in class 4, laid out as in the AXI message table. Every field is carried unchanged: ID, address, length,
+size, burst type, lock, cache, prot, QoS, region, WDATA, WSTRB, WLAST, RDATA, RRESP, RLAST and BRESP. The
+bridge accepts every burst type (FIXED, INCR and WRAP) and every size, narrow transfers included, and checks
+none of the AXI address rules. It never splits, merges or reorders beats. EXOKAY and DECERR from the far
+memory reach the local manager unchanged.
 
-The manager port issues AW, W and AR as their classes deliver them. It presents the W beats of a burst only
-once that burst's AW has been presented on AWVALID, and it keeps that AWVALID asserted through a cold link-up,
-so write data never reaches the memory without its address. At a cold link-up it finishes owed W beats with
-WSTRB zero and drains and drops responses still due.
+Valid and ready follow the AXI4 handshake rules on both ports. Every ready output of the bridge comes from a
+flop. Every valid output of the bridge stays high, with its payload unchanged, until its transfer.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+Subordinate port:
+
+* An AW or AR is accepted only while a tracker of its direction is free. There are 32 read trackers and 32
+  write trackers. A read holds its tracker from its AR transfer until its last R beat first appears on
+  ``s_axi_rvalid_o``. A write holds its tracker from its AW transfer until its B first appears on
+  ``s_axi_bvalid_o``. At the limit the ready stays low, and a request is never refused or answered early.
+* A W beat is accepted only when it is owed, that is when some accepted AW has not yet had all its beats
+  accepted. A W beat that arrives ahead of its AW waits with ``s_axi_wready_o`` low. W beats belong to writes
+  in AW acceptance order. The manager must give WLAST on beat ``len + 1`` and on no other beat.
+* ``s_axi_awready_o`` and ``s_axi_arready_o`` are high in a cycle only when, in the cycle before, the link was
+  up (``STATUS.up``), ``CTRL.axi_en`` was 1, no cold link-up took place, no SLVERR completion of that
+  direction was still to be given, a tracker stayed free after that cycle's transfers, and the class queue
+  had room. ``s_axi_wready_o`` follows the same rule with an owed beat in place of a free tracker, and without
+  ``CTRL.axi_en``, so that a write accepted before the enable was cleared still gets its data.
+* Each accepted AW, W beat and AR becomes one message. Within each class, messages reach the far die in
+  acceptance order. Between the three classes the order is free.
+* R and B messages from the far die are presented on ``s_axi_r*`` and ``s_axi_b*`` in the order they arrive.
+  R beats of different IDs may arrive interleaved, exactly as the far memory returned them. Within one ID, R
+  beats and B responses come back in request order, because the far memory keeps AXI order per ID and every
+  class keeps its order. A response whose ID has no tracked request is a protocol error of the far die and
+  is caught by an assertion.
+
+Manager port:
+
+* AW and AR messages are presented on ``m_axi_aw*`` and ``m_axi_ar*`` in arrival order, as they arrive.
+* W beats are presented in arrival order, but a W beat is presented no earlier than the cycle after the AW
+  of its burst first appears on ``m_axi_awvalid_o``. A memory that takes W ahead of AW therefore never sees
+  write data without its address. At most eight bursts may have their AW presented and their W beats not yet
+  all presented. A ninth AW waits.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high in a cycle only when, in the cycle before, the R (or B)
+  transmit queue had room after that cycle's transfers, or the port was draining (see below). Each R beat and
+  each B becomes one message, in the order taken.
+* ``CTRL.axi_en`` has no effect on the manager port, which always serves the far die.
+
+Responses
+~~~~~~~~~
+
+Responses must be sinkable at the link, or a stalled request class could hold the receive buffer and block
+them. We keep this without extra reservation inside the bridge:
+
+* The manager port takes R and B from local memory only when its transmit queue for that class can hold
+  them. A full queue holds ``m_axi_rready_o`` or ``m_axi_bready_o`` low, and nothing is dropped.
+* The subordinate port takes R and B from the receive buffer whenever its output queue has room. It never
+  waits for an AW, W or AR transfer to do so, and its responses depend only on ``s_axi_rready_i`` and
+  ``s_axi_bready_i``.
+* Classes 3 and 4 are response classes. They have their own reserved receive entries and are exempt from
+  the bubble rule, so W and stream data held in the receive buffer can never take their last entry.
+
+A local manager that never takes its R or B stalls only classes 3 and 4 in its direction, after their
+reserved entries and caps are used. Like the coherence response port, the other classes keep moving.
+
+Warm retrain
+~~~~~~~~~~~~
+
+While the link is down for a warm retrain the subordinate port holds ``s_axi_awready_o``,
+``s_axi_wready_o`` and ``s_axi_arready_o`` low and keeps every tracker. R and B already received are still
+presented. Requests and responses waiting in transmit queues on either port wait, and none is dropped. The
+manager port keeps presenting what it holds and takes R and B while its queues have room. After the retrain
+every transaction completes normally.
+
+Until replay is built, a message lost in a dropped flit breaks the bridge's assumption that every class
+delivers every message once and in order. The port outcome is then not specified: the transaction may never
+complete, a read may see its RLAST beat early, or W data may pair with the wrong AW, and the design's
+assertions stop a simulation at the first broken tracker invariant. Tests with lost flits wait for replay.
+
+Cold link-up
+~~~~~~~~~~~~
+
+At a cold link-up, in the cycle given under Cold and warm link-up, the subordinate port does the following:
+
+* AW, W and AR messages waiting in its transmit queues are dropped. So is a W beat accepted in that cycle.
+* R and B messages received but not yet presented are dropped, and so is every R or B message that reaches
+  the port later for a transaction tracked at the cold link-up. A beat that is already on ``s_axi_rvalid_o``
+  or ``s_axi_bvalid_o`` stays and completes unchanged, and counts for its transaction.
+* Every tracked read is completed with its remaining R beats, each with RRESP SLVERR (2), RDATA zero, the
+  read's RID, and RLAST on the last. Reads are completed one after another in AR acceptance order, and each
+  read's beats are consecutive.
+* Every tracked write is completed with one B with BRESP SLVERR and its BID, in AW acceptance order. Its
+  owed W beats are still accepted (with ``s_axi_wready_o`` high even while the link is down) and dropped, and
+  its B is given only once all its W beats have been accepted.
+* No new AW (or AR) is accepted until the B (or the last R beat) of every write (or read) tracked at the cold
+  link-up has first appeared on the port, which is when its tracker is freed. The new request may be
+  accepted in the cycle in which that response is taken.
+
+Read and write completions are independent of each other. SLVERR completions start in the cycle after the
+cold link-up, give at most one R beat and one B per cycle, and wait for ``s_axi_rready_i`` and
+``s_axi_bready_i`` like any response.
+
+At a cold link-up the manager port does the following:
+
+* AW, W and AR messages received but not yet presented are dropped. An AW, W beat or AR already presented
+  stays presented, unchanged, until it is taken.
+* Every burst whose AW has been presented gets the rest of its W beats, each with WSTRB zero and WDATA zero
+  and WLAST on its last beat, after any beat that was already presented.
+* R and B messages waiting in its transmit queues are dropped.
+* The port drains: every response still due from memory, for each AR or AW taken by memory before or after
+  the cold link-up that was presented before it, is taken with ``m_axi_rready_o`` or ``m_axi_bready_o`` high
+  and dropped. Until the drain is over (no response still due, no burst still owed W beats, no request from
+  before still presented) no new request from the far die is presented. R and B taken while draining are
+  never sent.
+
+Link down for good
+~~~~~~~~~~~~~~~~~~
+
+The link is down for good from a cycle in which ``STATUS.up`` is 0 and either ``STATUS.state`` is disabled
+(0), or ``STATUS.state`` is back-off (9) with ``STATUS.cold`` at 1, until the next cold link-up. In both cases
+the next link-up is certain to be cold, so nothing outstanding can complete. It is shown in
+``STATUS.axi_down``.
+
+On entry the subordinate port completes every tracked transaction with SLVERR as at a cold link-up, and drops
+R and B received from then on. ``STATUS.axi_down`` is set in the same cycle as the state that causes it. While
+the link is down for good the port accepts new AW and AR at once (with ``CTRL.axi_en`` at 1 and a free
+tracker), without waiting for the completions under way, and answers each with SLVERR behind them in
+acceptance order: a read gets ``len + 1`` SLVERR beats, and a write gets its W beats accepted and dropped and
+then one SLVERR B. The rule that new requests wait for the SLVERR completions applies only once the link is
+no longer down for good. The manager
+port is not changed by this state, since the cold link-up that ends it drains the port.
+
+Limits, order and counts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Within one ID, responses come back in request order in every case, SLVERR completions included, because
+  SLVERR completions follow acceptance order and new requests wait until they are done.
+* Between IDs, normal responses come back in the order the far memory gave them, and the order is free.
+* ``CNT_AXI_SLVERR`` counts subordinate transactions completed with SLVERR by the bridge (one per read and one
+  per write), in the cycle their last R beat or their B first appears on the port. A response with SLVERR
+  that came from the far memory is not counted.
+* ``CNT_AXI_WFILL`` counts W beats the manager port presents with WSTRB zero after a cold link-up.
+* ``CNT_AXI_RESP_DROP`` counts R beats and B responses dropped by the manager port: those in its transmit
+  queues at a cold link-up and those taken from memory while draining.
+* ``ERR_STATUS.axi_abort`` is set whenever one of these three counters counts.
+
+Reset
+~~~~~
+
+In reset and in the three cycles given under Reset, every AXI valid and ready output is low and every other
+AXI output is zero. After reset the link is not up, so the subordinate port accepts nothing until the first
+link-up, and a request presented in the first cycle after reset waits. The first link-up after reset is cold,
+which has no effect on the bridge since nothing is tracked. A reset of the far die is seen here as a lost link
+and a cold link-up, with the outcome above on both ports.
 
 Deterministic latency and time (not yet built)
 ----------------------------------------------
@@ -972,9 +1258,9 @@ Access types:
 * RC: error counter. It saturates at all ones, and any write to it clears it whatever the strobes. An event in
   the cycle of the clear is counted after the clear.
 
-Registers and fields that belong to later work (replay, deterministic latency and time, the AXI4 bridge) are
-marked as such.
-They hold their values but have no effect in this release, and their counters read zero.
+Registers and fields that belong to later work (deterministic latency and time) are marked as such.
+They hold their values but have no effect in this release, their status fields read zero, and their counters
+read zero and ignore writes.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1028,11 +1314,19 @@ Control and status
      - This die is time master. Later work.
    * -
      -
+     - 6
+     - sync
+     - W1S
+     - 0
+     - Writing 1 requests a time sync from the time master. Later work.
+   * -
+     -
      - 8
      - axi_en
      - RW
      - 1
-     - AXI4 bridge enable. Later work, the AXI ports are held idle.
+     - AXI4 bridge enable. While 0, ``s_axi_awready_o`` and ``s_axi_arready_o`` stay low. Owed W beats are
+       still accepted and the manager port is not affected.
    * -
      -
      - 9
@@ -1090,6 +1384,27 @@ Control and status
      - 0
      - A written credit configuration (``HEAD_CREDITc``, ``DATA_CREDITc`` or ``POOL``) differs from the
        advertised one.
+   * -
+     -
+     - 10
+     - locked
+     - RO
+     - 0
+     - The receive lanes are aligned and deskewed.
+   * -
+     -
+     - 11
+     - axi_down
+     - RO
+     - 0
+     - The link is down for good as defined for the AXI4 ports, and the subordinate port answers SLVERR.
+   * -
+     -
+     - 12
+     - synced
+     - RO
+     - 0
+     - The time counter has been synchronized since the last link-up. Later work, reads zero.
    * -
      -
      - 24:16
@@ -1253,10 +1568,27 @@ link is disabled. A zero in ``AM_INTERVAL``, ``PATTERN_WORDS`` bits 15:0, the CR
    * - 0x04C
      - REPLAY_TIMEOUT
      - 15:0
-     -
+     - timeout
      - RW
      - 1024
-     - Replay timeout in cycles. Later work.
+     - Cycles without ack progress, while flits are unacked and the link is up, before the sender replays
+       from the oldest unacked flit. 0 is not supported.
+   * -
+     -
+     - 23:16
+     - limit
+     - RW
+     - 8
+     - Replays allowed while the oldest unacked flit stays the same. One more starts a retrain. 0 disables
+       the trigger.
+   * - 0x0F0
+     - NAK_TIMER
+     - 15:0
+     -
+     - RW
+     - 256
+     - Cycles after a nak word request before the receiver requests another while it still naks. 0 is not
+       supported.
 
 Arbitration and credits
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1308,7 +1640,7 @@ data fields read as zero and ignore writes.
      - 24:16
      - cap
      - RW
-     - 128
+     - 140
      - Most shared head entries class ``c`` may hold, pending.
    * - 0x304 + 16c
      - DATA_CREDITc (c = 0 to 8)
@@ -1329,7 +1661,7 @@ data fields read as zero and ignore writes.
      - 8:0, 24:16
      - reserved, cap
      - RO
-     - 4, 128
+     - 4, 140
      - ``HEAD_CREDITc`` as advertised.
    * - 0x30C + 16c
      - DATA_ACTIVEc (c = 0 to 8)
@@ -1370,7 +1702,8 @@ data fields read as zero and ignore writes.
 Error counters
 ~~~~~~~~~~~~~~
 
-All counters are RC and reset to zero. The marker counters are 16 bits wide and the others 32 bits.
+All counters are RC and reset to zero. The marker counters are 16 bits wide and the others 32 bits. A
+counter that several events reach in one cycle adds them all.
 
 .. list-table::
    :header-rows: 1
@@ -1395,15 +1728,15 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
    * - 0x10C
      - CNT_NAK
      - 31:0
-     - Naks. Later work, reads zero and ignores writes.
+     - Nak words sent by this die.
    * - 0x110
      - CNT_REPLAY
      - 31:0
-     - Replays. Later work, reads zero and ignores writes.
+     - Restarts of transmission from an earlier sequence (see Replay).
    * - 0x114
      - CNT_TIMEOUT
      - 31:0
-     - Replay timeouts. Later work, reads zero and ignores writes.
+     - Replay timeouts.
    * - 0x118
      - CNT_LATE
      - 31:0
@@ -1412,7 +1745,8 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
      - CNT_DROPPED
      - 31:0
      - Stream input beats dropped at cold link-ups: the beats in the transmit queue, a beat accepted in the
-       cold link-up cycle, and the rest of a cut input packet.
+       cold link-up cycle, the rest of a cut input packet, and the beats that had left the queue and were
+       not acknowledged by the peer.
    * - 0x120
      - CNT_ABORTED
      - 31:0
@@ -1420,16 +1754,32 @@ All counters are RC and reset to zero. The marker counters are 16 bits wide and 
    * - 0x124
      - CNT_COH_LOST
      - 31:0
-     - Coherence messages dropped from the transmit queues at cold link-ups, including a message accepted in
-       the cold link-up cycle.
+     - Coherence messages dropped at cold link-ups: those in the transmit queues, a message accepted in the
+       cold link-up cycle, and those that had left the queues and were not acknowledged by the peer.
    * - 0x128
      - CNT_SB_DROP
      - 31:0
      - Received sideband messages dropped for a bad CRC-8 or an opcode other than 1 to 7.
+   * - 0x12C
+     - CNT_REPLAY_RETRAIN
+     - 31:0
+     - Retrains started by the replay limit (also counted in ``CNT_RETRAIN``).
    * - 0x140 + 4p
      - CNT_MARKERp (p = 0 to 17)
      - 15:0
      - Marker errors on physical lane ``p``.
+   * - 0x188
+     - CNT_AXI_SLVERR
+     - 31:0
+     - Subordinate transactions completed with SLVERR by the bridge (see AXI4 ports).
+   * - 0x18C
+     - CNT_AXI_WFILL
+     - 31:0
+     - W beats presented by the manager port with WSTRB zero after a cold link-up.
+   * - 0x190
+     - CNT_AXI_RESP_DROP
+     - 31:0
+     - R beats and B responses dropped by the manager port at and after a cold link-up.
 
 Error status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1492,6 +1842,27 @@ and follows the event by two cycles.
      - W1C
      - 0
      - Coherence messages were dropped at a cold link-up.
+   * -
+     -
+     - 6
+     - axi_abort
+     - W1C
+     - 0
+     - ``CNT_AXI_SLVERR``, ``CNT_AXI_WFILL`` or ``CNT_AXI_RESP_DROP`` counted.
+   * -
+     -
+     - 7
+     - det_refused
+     - W1C
+     - 0
+     - A write of ``DET_N`` or ``STREAM_SHARE`` was refused. Later work.
+   * -
+     -
+     - 8
+     - det_min
+     - W1C
+     - 0
+     - A training raised the trained minimum above ``DET_N``. Later work.
    * - 0x018
      - INT_STATUS
      - 0

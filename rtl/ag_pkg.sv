@@ -290,7 +290,9 @@ package ag_pkg;
   } credit_adv_t;
 
   localparam credit_count_t DefReserved = 9'd4;
-  localparam credit_count_t DefCap = 9'd128;  // a class alone at full rate on 40-cycle wires at x16
+  // a class alone at full rate at x16 on the longest wire, and half the rate of the others while one stalls
+  localparam credit_count_t DefHeadCap = 9'd140;
+  localparam credit_count_t DefDataCap = 9'd128;
   localparam credit_count_t DefHeadPool = credit_count_t'(RxBufDepth - NumClasses * 32'(DefReserved));
   localparam int unsigned NumDataClasses = $countones(DataClasses);
   localparam credit_count_t DefDataPool = credit_count_t'(RxBufDepth - NumDataClasses * 32'(DefReserved));
@@ -342,7 +344,12 @@ package ag_pkg;
   localparam logic [11:0] RegCntAborted = 12'h120;
   localparam logic [11:0] RegCntCohLost = 12'h124;
   localparam logic [11:0] RegCntSbDrop = 12'h128;
+  localparam logic [11:0] RegCntReplayRetrain = 12'h12C;
+  localparam logic [11:0] RegNakTimer = 12'h0F0;
   localparam logic [11:0] RegCntMarker0 = 12'h140;  // physical lane p at 0x140 + 4p
+  localparam logic [11:0] RegCntAxiSlverr = 12'h188;
+  localparam logic [11:0] RegCntAxiWfill = 12'h18C;
+  localparam logic [11:0] RegCntRespDrop = 12'h190;
   localparam logic [11:0] RegTimeLo = 12'h200;
   localparam logic [11:0] RegTimeHi = 12'h204;
   localparam logic [11:0] RegMboxTxLo = 12'h210;

@@ -4,6 +4,9 @@ rtl/ag_rst_sync.sv
 rtl/ag_ram_1p.sv
 rtl/ag_ram_1r1w.sv
 rtl/ag_msg_fifo.sv
+rtl/ag_axi_track.sv
+rtl/ag_axi_sub.sv
+rtl/ag_axi_mgr.sv
 rtl/ag_stream.sv
 rtl/ag_coh_class.sv
 rtl/ag_proto.sv
@@ -26,6 +29,8 @@ rtl/ag_flit_pack.sv
 rtl/ag_flit_send.sv
 rtl/ag_flit_recv.sv
 rtl/ag_flit_extract.sv
+rtl/ag_replay_rx.sv
+rtl/ag_replay.sv
 rtl/ag_flit.sv
 rtl/ag_rxbuf.sv
 rtl/ag_credit_tx.sv

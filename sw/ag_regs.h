@@ -23,6 +23,7 @@
 #define AG_REG_BACKOFF          0x044u
 #define AG_REG_COLD_AFTER       0x048u
 #define AG_REG_REPLAY_TIMEOUT   0x04Cu
+#define AG_REG_NAK_TIMER        0x0F0u
 #define AG_REG_WEIGHT0          0x050u
 #define AG_REG_WEIGHT1          0x054u
 #define AG_REG_CNT_CRC          0x100u
@@ -36,7 +37,11 @@
 #define AG_REG_CNT_ABORTED      0x120u
 #define AG_REG_CNT_COH_LOST     0x124u
 #define AG_REG_CNT_SB_DROP      0x128u
+#define AG_REG_CNT_REPLAY_RETRAIN 0x12Cu
 #define AG_REG_CNT_MARKER(p)    (0x140u + 4u * (uint32_t)(p))
+#define AG_REG_CNT_AXI_SLVERR   0x188u
+#define AG_REG_CNT_AXI_WFILL    0x18Cu
+#define AG_REG_CNT_AXI_RESP_DROP 0x190u
 #define AG_REG_TIME_LO          0x200u
 #define AG_REG_TIME_HI          0x204u
 #define AG_REG_MBOX_TX_LO       0x210u
@@ -64,6 +69,7 @@
 #define AG_CTRL_MAX_WIDTH_MASK  (3u << 2)
 #define AG_CTRL_DET_MODE        (1u << 4)
 #define AG_CTRL_TIME_MASTER     (1u << 5)
+#define AG_CTRL_SYNC            (1u << 6)
 #define AG_CTRL_AXI_EN          (1u << 8)
 #define AG_CTRL_STREAM_EN       (1u << 9)
 #define AG_CTRL_COH_EN          (1u << 10)
@@ -81,6 +87,9 @@
 #define AG_STATUS_COLD          (1u << 7)
 #define AG_STATUS_REVERSED      (1u << 8)
 #define AG_STATUS_CREDIT_PEND   (1u << 9)
+#define AG_STATUS_LOCKED        (1u << 10)
+#define AG_STATUS_AXI_DOWN      (1u << 11)
+#define AG_STATUS_SYNCED        (1u << 12)
 #define AG_STATUS_RXBUF_SHIFT   16u
 #define AG_STATUS_RXBUF_MASK    (0x1FFu << 16)
 
@@ -106,6 +115,9 @@
 #define AG_ERR_STREAM_DROP      (1u << 3)
 #define AG_ERR_STREAM_ABORT     (1u << 4)
 #define AG_ERR_COH_LOST         (1u << 5)
+#define AG_ERR_AXI_ABORT        (1u << 6)
+#define AG_ERR_DET_REFUSED      (1u << 7)
+#define AG_ERR_DET_MIN          (1u << 8)
 
 /* INT_STATUS (write one to clear) and INT_ENABLE */
 #define AG_INT_LINK_UP          (1u << 0)
@@ -121,6 +133,11 @@
 #define AG_PATTERN_ERR_SHIFT    16u
 #define AG_CRC_WINDOW_MASK      0xFFFFu
 #define AG_CRC_THRESH_SHIFT     16u
+
+/* REPLAY_TIMEOUT */
+#define AG_REPLAY_TIMEOUT_MASK  0xFFFFu
+#define AG_REPLAY_LIMIT_SHIFT   16u
+#define AG_REPLAY_LIMIT_MASK    (0xFFu << 16)
 
 /* WEIGHT0 holds classes 0 to 7, four bits each, WEIGHT1 class 8 */
 #define AG_WEIGHT_SHIFT(c)      (4u * ((uint32_t)(c) & 7u))
@@ -149,12 +166,14 @@
 #define AG_TRAIN_TIMEOUT_RESET  20000u
 #define AG_BACKOFF_RESET        2000u
 #define AG_COLD_AFTER_RESET     3u
-#define AG_REPLAY_TIMEOUT_RESET 1024u
+#define AG_REPLAY_TIMEOUT_RESET 0x00080400u
+#define AG_NAK_TIMER_RESET      256u
 #define AG_DET_N_RESET          64u
 #define AG_STREAM_SHARE_RESET   2u
 #define AG_WEIGHT0_RESET        0x11111111u
 #define AG_WEIGHT1_RESET        0x1u
-#define AG_CREDIT_RESET         0x00800004u
+#define AG_HEAD_CREDIT_RESET    0x008C0004u
+#define AG_DATA_CREDIT_RESET    0x00800004u
 #define AG_POOL_RESET           0x00E800DCu
 
 #endif

@@ -415,10 +415,14 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_reset.svh"
   `include "tests/ag_tb_test_counters.svh"
   `include "tests/ag_tb_test_training.svh"
+  `include "tests/ag_tb_test_replay_ber.svh"
 
   // replay
+  `include "tests/ag_tb_test_replay.svh"
 
   // AXI bridge
+  `include "tests/ag_tb_test_axi.svh"
+  `include "tests/ag_tb_test_regs.svh"
 
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
@@ -459,7 +463,7 @@ class ag_tb_tests;
       "rate_x8":         test_rate_longest(WIDTH_X8);
       "rate_x4":         test_rate_longest(WIDTH_X4);
       "goodput_x16":     test_goodput();
-      "coh_stall":       test_coh_stall();
+      "coh_stall":       test_coh_stall(WIDTH_X16);
 
       // resets, retrain and sideband loss
       "reset_a":         test_die_reset(DieA);
@@ -467,6 +471,8 @@ class ag_tb_tests;
       "retrain":         test_retrain();
       "sideband_loss":   test_sideband_loss();
       "linkup_loss":     test_linkup_loss();
+      "replay_ber_x16":  test_replay_ber(WIDTH_X16);
+      "replay_ber_x4":   test_replay_ber(WIDTH_X4);
 
       // counters and registers
       "marker_count":    test_marker_count();
@@ -475,12 +481,41 @@ class ag_tb_tests;
       "align_wait":      test_align_wait();
 
       // replay
+      "replay_goodput":         test_replay_goodput();
+      "replay_start_x16_short": test_replay_start(WIDTH_X16, 2);
+      "replay_start_x16_long":  test_replay_start(WIDTH_X16, 40);
+      "replay_start_x8_short":  test_replay_start(WIDTH_X8, 2);
+      "replay_start_x8_long":   test_replay_start(WIDTH_X8, 40);
+      "replay_start_x4_short":  test_replay_start(WIDTH_X4, 2);
+      "replay_start_x4_long":   test_replay_start(WIDTH_X4, 40);
+      "replay_wrap":            test_replay_wrap();
+      "replay_lane_kill":       test_replay_lane_kill();
+      "replay_credit":          test_replay_credit();
+      "replay_retrain":         test_replay_retrain();
+      "replay_widen":           test_replay_widen();
+      "replay_idle":            test_replay_idle();
+      "replay_window":          test_replay_window();
 
       // AXI bridge
+      "axi_random":      test_axi_random();
+      "axi_isolation":   test_axi_isolation();
+      "axi_retrain":     test_axi_retrain();
+      "axi_peer_reset":  test_axi_peer_reset();
+      "axi_s1":          test_axi_s1();
+      "axi_credit":      test_axi_credit();
+      "axi_goodput":     test_axi_goodput();
+      "axi_reset_a":     test_axi_die_reset(DieA);
+      "axi_reset_b":     test_axi_die_reset(DieB);
+      "axi_link_down":   test_axi_link_down();
+      "axi_resp_drop":   test_axi_resp_drop();
+      "regs":            test_regs();
+      "regs_saturate":   test_regs_saturate();
 
       // receive buffer
       "coh_data_mix":    test_coh_data_mix();
-      "stream_stall":    test_stream_stall();
+      "stream_stall":    test_stream_stall(WIDTH_X16);
+      "coh_stall_x4":    test_coh_stall(WIDTH_X4);
+      "stream_stall_x4": test_stream_stall(WIDTH_X4);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -1,5 +1,5 @@
 // CREDIT REGISTERS AND LIMITS
-localparam int unsigned LongestWire = 40;          // cycles from lane_tx_o to lane_rx_i
+localparam int unsigned LongestWire = 40;          // cycles to the least delayed lane
 localparam int unsigned StoreEntries = 256;
 localparam logic [11:0] AddrHeadCredit0 = 12'h300; // class c at + 16c
 localparam logic [11:0] AddrDataCredit0 = 12'h304;
@@ -9,7 +9,7 @@ localparam logic [11:0] AddrPool = 12'h390;
 localparam logic [11:0] AddrPoolActive = 12'h394;
 localparam logic [11:0] AddrDataUsed = 12'h398;
 localparam int unsigned StatusHeadUsedLsb = 16;
-localparam logic [NumClasses-1:0] DataClasses = 9'b1_1110_1010;
+localparam logic [NumClasses-1:0] SpecDataClasses = 9'b1_1110_1010;
 
 // RATE WINDOWS
 real window_rate[NumChans];
@@ -77,8 +77,12 @@ task automatic coh_classes(input logic [2:0] classes, input int unsigned data_pc
 endtask
 
 // BRING-UP AT THE LONGEST WIRE
-// The most skewed active lane delivers its words exactly LongestWire cycles after they were sent.
+// The least delayed active lane delivers its words exactly LongestWire cycles after they were sent, and the
+// other lanes later by their skew.
+int unsigned longest_lanes;
+
 task automatic bring_up_longest(input width_e max_width);
+  longest_lanes = width_lanes(max_width);
   draw_phy(1'b0, 0, 1'b0);
   wire_delay = u_phy.longest_wire(LongestWire, width_lanes(max_width));
   reset_both(16);
@@ -90,14 +94,15 @@ task automatic bring_up_longest(input width_e max_width);
   wait_link_up(200000, linkup_cycles);
   check_link_shape(width_lanes(max_width));
   for (int d = 0; d < NumDirs; d++)
-    if (u_phy.arrival(d, width_lanes(max_width)) != LongestWire)
-      tb_error($sformatf("%s: slowest lane arrives after %0d cycles, not %0d", dir_name(d),
-                         u_phy.arrival(d, width_lanes(max_width)), LongestWire));
+    if (u_phy.arrival(d, width_lanes(max_width), 1'b0) != LongestWire)
+      tb_error($sformatf("%s: least delayed lane arrives after %0d cycles, not %0d", dir_name(d),
+                         u_phy.arrival(d, width_lanes(max_width), 1'b0), LongestWire));
 endtask
 
 function automatic string longest_figures();
-  return $sformatf("wire=%0d common=%0d,%0d rtt=%0d one_way=%0d", LongestWire, u_phy.wire_delay[0],
-                   u_phy.wire_delay[1], rtt[0][15:0], rtt[0][31:16]);
+  return $sformatf("wire=%0d latest_lane=%0d,%0d rtt=%0d one_way=%0d", LongestWire,
+                   u_phy.arrival(0, longest_lanes, 1'b1), u_phy.arrival(1, longest_lanes, 1'b1), rtt[0][15:0],
+                   rtt[0][31:16]);
 endfunction
 
 // STORE WATCH
@@ -166,7 +171,7 @@ task automatic write_credits(input int unsigned die, input int unsigned head_res
     head_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? head_pool : head_cap;
     data_cap_of = (response_pool_cap && c == int'(CLS_CRSP)) ? data_pool : data_cap;
     reg_write(die, AddrHeadCredit0 + 12'(16 * c), (32'(head_cap_of) << 16) | 32'(head_reserved));
-    if (DataClasses[c])
+    if (SpecDataClasses[c])
       reg_write(die, AddrDataCredit0 + 12'(16 * c), (32'(data_cap_of) << 16) | 32'(data_reserved));
   end
   reg_write(die, AddrPool, (32'(data_pool) << 16) | 32'(head_pool));
@@ -188,7 +193,7 @@ task automatic check_active(input int unsigned die, input int unsigned head_rese
     if (value !== want)
       tb_error($sformatf("die %s: HEAD_ACTIVE%0d reads %08h, expected %08h", die_name(die), c, value, want));
     reg_read(die, AddrDataActive0 + 12'(16 * c), value);
-    want = DataClasses[c] ? (32'(data_cap_of) << 16) | 32'(data_reserved) : 32'h0;
+    want = SpecDataClasses[c] ? (32'(data_cap_of) << 16) | 32'(data_reserved) : 32'h0;
     if (value !== want)
       tb_error($sformatf("die %s: DATA_ACTIVE%0d reads %08h, expected %08h", die_name(die), c, value, want));
   end
@@ -211,8 +216,8 @@ task automatic test_rate_longest(input width_e max_width);
   five = 0.0;
   stream = 0.0;
   bring_up_longest(max_width);
-  check_active(DieA, 4, 128, 4, 128, 220, 232, 1'b0);
-  check_active(DieB, 4, 128, 4, 128, 220, 232, 1'b0);
+  check_active(DieA, 4, 140, 4, 128, 220, 232, 1'b0);
+  check_active(DieB, 4, 140, 4, 128, 220, 232, 1'b0);
   start_store_watch();
 
   coh_classes(3'b001, 0);
@@ -252,16 +257,17 @@ task automatic test_rate_longest(input width_e max_width);
 endtask
 
 // Isolation: a class held not ready at die B, first the response class and then the request class. Each
-// other class must keep half of the rate measured just before, in two windows of the stall.
-task automatic test_coh_stall();
+// other class must keep half of the rate measured just before, in two windows of the stall. At x4 the
+// messages carry no data, because one-slot messages there need the most head credits.
+task automatic test_coh_stall(input width_e max_width);
   real unstalled[NumChans];
   real during[2][NumChans];
   int unsigned stalled_count[2];
   string text;
-  bring_up_longest(WIDTH_X16);
+  bring_up_longest(max_width);
   start_store_watch();
-  traffic(0, 1, 100, 100, 30, 0);
-  text = "";
+  traffic(0, 1, 100, 100, (max_width == WIDTH_X4) ? 0 : 30, 0);
+  text = $sformatf("x%0d ", width_lanes(max_width));
 
   for (int round = 0; round < 2; round++) begin
     int unsigned held;
@@ -299,12 +305,12 @@ endtask
 
 // The stream sink of die B stalls while coherence messages with data run beside the stream. Each coherence
 // class must keep half of the rate measured just before, in two windows of the stall.
-task automatic test_stream_stall();
+task automatic test_stream_stall(input width_e max_width);
   real unstalled[NumChans];
   real during[2][NumChans];
   int unsigned stalled_count[2];
   string text;
-  bring_up_longest(WIDTH_X16);
+  bring_up_longest(max_width);
   start_store_watch();
   traffic(1, 1, 100, 100, 100, 1);
 
@@ -319,7 +325,7 @@ task automatic test_stream_stall();
   stalled_count[1] = window_count[ChStream];
   g_die[1].u_stream_sink.ready_pct = 100;
 
-  text = "";
+  text = $sformatf("x%0d ", width_lanes(max_width));
   for (int c = 0; c < NumChans; c++) begin
     text = {text, $sformatf("%s %.3f/%.3f/%.3f ", chan_name(c), unstalled[c], during[0][c], during[1][c])};
     if (c == ChStream) continue;
