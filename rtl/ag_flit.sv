@@ -23,6 +23,7 @@ module ag_flit
     // MESSAGES FROM AG_ARB
     input  logic                     pick_valid_i,
     input  msg_t                     pick_msg_i,
+    input  logic                     pick_held_i,         // a message waits in the arbiter's stage
     output logic                     pick_ready_o,
     output logic       [        3:0] pack_slots_free_o,   // slots left in the flit being packed
     input  logic                     hdr_credit_valid_i,
@@ -229,8 +230,9 @@ module ag_flit
   assign rx_expected_seq_o = expected_seq;
 
   // COLD START DROP COUNTS
-  // Messages in the packer images and the one offered by the arbiter are lost with the cold start, and are
-  // reported the cycle after it. The unacked flits follow from the cycle after that.
+  // Messages in the packer images and the one held in the arbiter's stage are lost with the cold start, and
+  // are reported the cycle after it. The stage is read through pick_held_i because pick_valid_i is low while
+  // the link is down. The unacked flits follow from the cycle after that.
   logic [2:0] cold_stream_q;
   logic [4:0] cold_coh_q;
   logic [ClassW-1:0] offered_class;
@@ -242,8 +244,8 @@ module ag_flit
       cold_stream_q <= '0;
       cold_coh_q    <= '0;
     end else if (cold_start_i) begin
-      cold_stream_q <= held_stream + 3'(pick_valid_i && (offered_class == ClassW'(CLS_STREAM)));
-      cold_coh_q    <= held_coh + 5'(pick_valid_i && (offered_class >= ClassW'(CLS_CREQ)) &&
+      cold_stream_q <= held_stream + 3'(pick_held_i && (offered_class == ClassW'(CLS_STREAM)));
+      cold_coh_q    <= held_coh + 5'(pick_held_i && (offered_class >= ClassW'(CLS_CREQ)) &&
                                      (offered_class <= ClassW'(CLS_CRSP)));
     end else begin
       cold_stream_q <= '0;

@@ -277,6 +277,7 @@ module ag_top
 
   // ARBITER
   logic                                            pick_valid;
+  logic                                            pick_held;
   msg_t                                            pick_msg;
   logic                                            pick_ready;
   logic             [           3:0]               pack_slots_free;
@@ -461,6 +462,7 @@ module ag_top
       .nak_timer_i       (nak_timer),
       .pick_valid_i      (pick_valid),
       .pick_msg_i        (pick_msg),
+      .pick_held_i       (pick_held),
       .pick_ready_o      (pick_ready),
       .pack_slots_free_o (pack_slots_free),
       .hdr_credit_valid_i(hdr_credit_valid),
@@ -520,6 +522,7 @@ module ag_top
       .tx_msg_i          (class_tx_msg),
       .tx_ready_o        (class_tx_ready),
       .pick_valid_o      (pick_valid),
+      .pick_held_o       (pick_held),
       .pick_msg_o        (pick_msg),
       .pick_ready_i      (pick_ready),
       .pack_slots_free_i (pack_slots_free),
