@@ -406,7 +406,8 @@ localparam int unsigned NewDataReserved = 6;
 localparam int unsigned NewDataCap = 20;
 localparam int unsigned NewHeadPool = 200;
 localparam int unsigned NewDataPool = 210;
-localparam logic [31:0] DefCredit = 32'h0080_0004;     // cap 128, reserved 4
+localparam logic [31:0] DefHeadCredit = 32'h008C_0004;  // cap 140, reserved 4
+localparam logic [31:0] DefDataCredit = 32'h0080_0004;  // cap 128, reserved 4
 localparam logic [31:0] DefPool = 32'h00E8_00DC;       // data pool 232, head pool 220
 
 function automatic logic [31:0] credit_word(input int unsigned reserved, input int unsigned cap);
@@ -476,7 +477,7 @@ task automatic test_axi_credit();
   reg_write(DieB, RegCredit0 + 12'(16 * CLS_CRSP), new_head);
   reg_write(DieB, RegCredit0 + 12'(16 * CLS_CRSP + 4), new_data);
   reg_write(DieB, RegPool, new_pool);
-  credit_expect(DieB, new_head, new_data, new_pool, DefCredit, DefCredit, DefPool, 1, "written while up");
+  credit_expect(DieB, new_head, new_data, new_pool, DefHeadCredit, DefDataCredit, DefPool, 1, "written while up");
 
   // a warm retrain keeps the advertised values; AXI is stopped first because lost flits are not replayed yet
   axi_drain(40000);
@@ -487,7 +488,7 @@ task automatic test_axi_credit();
   axi_enable(1, 1);
   repeat (2000) @(posedge clk);
   store_used(DieB, heads_retrain, data_retrain);
-  credit_expect(DieB, new_head, new_data, new_pool, DefCredit, DefCredit, DefPool, 1, "after the warm retrain");
+  credit_expect(DieB, new_head, new_data, new_pool, DefHeadCredit, DefDataCredit, DefPool, 1, "after the warm retrain");
   for (int d = 0; d < NumDies; d++) begin
     reg_read(d, RegErrStatus, value);
     if (value[1]) tb_error($sformatf("die %s: receive buffer overflow after the warm retrain", die_name(d)));

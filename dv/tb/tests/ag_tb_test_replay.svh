@@ -350,6 +350,9 @@ task automatic test_replay_credit();
   expected_head = int'(head_credit[8:0]) + ((head_credit[24:16] < pool[8:0]) ? int'(head_credit[24:16]) : int'(pool[8:0]));
   expected_data = int'(data_credit[8:0]) + ((data_credit[24:16] < pool[24:16]) ? int'(data_credit[24:16]) :
                                             int'(pool[24:16]));
+  // every message carries data and needs both kinds at once, so the kind that runs out first bounds both stores
+  if (expected_data < expected_head) expected_head = expected_data;
+  else expected_data = expected_head;
 
   // response messages A to B, stream B to A carries the returns
   g_die[0].g_coh[2].u_src.enable = 1;
