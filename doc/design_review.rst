@@ -22,16 +22,17 @@ is not built yet, the row says which.
      - high
      - AXI traffic is aborted only at a cold link-up. A warm retrain keeps trackers, queues and replay
        contents. A die that gives up goes cold itself.
-     - Waits for the AXI bridge and replay: bursts across a forced warm retrain with a lost flit complete
-       OKAY, and a peer reset with 32 reads and 32 writes outstanding completes all with SLVERR in order.
+     - ``axi_retrain``: AXI bursts both ways across a warm retrain after corrupted flits complete OKAY with
+       their data. ``axi_peer_reset``: a peer reset with 32 reads and 32 writes outstanding completes all with
+       SLVERR in acceptance order, then new traffic completes.
    * - R2
      - Reservations rewritten on one die while a class holds 84 entries, then carried by a retrain: reloading
        gives 128 free with 84 held, and keeping counts gives a pool of -20.
      - high
      - Credit configuration takes effect only at a cold link-up. A write at any other time is held as pending
        and shown in status.
-     - Register writes are held pending in this release. The test with a stalled class and a warm retrain
-       waits for the AXI bridge.
+     - ``axi_credit``: head and data credit registers written on the far die while a class is stalled,
+       shown pending and kept through a warm retrain with no overflow, then applied at a cold link-up.
    * - R3
      - At N equal to the trained minimum, a full-rate stream, credit link messages, control flits and markers
        push beats past the transmit figure, so latency is N+1 to N+16.
@@ -97,8 +98,8 @@ is not built yet, the row says which.
      - medium
      - The header carries one class per flit, the most owed first. A credit link message goes only into a
        spare slot, or when an owed count nears the far limit.
-     - Stream goodput at x16 against the rate table now. Mixed AXI and stream goodput waits for the AXI
-       bridge.
+     - ``goodput_x16`` (stream alone) and ``axi_goodput`` (AXI writes and reads beside saturated streams)
+       against the rate table.
    * - R11
      - A cap of four messages per flit at every width leaves flits of one-slot messages 27% full at x8 and x4.
      - medium
@@ -143,14 +144,14 @@ is not built yet, the row says which.
      - medium
      - The data store has 256 entries.
      - ``stream_stall`` and ``stream_stall_x4``: the stream sink stalled at the far die while the other data
-       classes run, each keeping at least half its rate. The W case waits for the AXI bridge.
+       classes run, each keeping at least half its rate. A stalled W at the far manager port is not tested yet.
    * - S1
      - Write data accepted by the memory ahead of its address survives a cold link-up that flushes the
        address, so every later write pairs with the previous write's data.
      - high
      - The manager port presents a burst's W beats only after its AW has been presented, and keeps that
        AWVALID asserted through a cold link-up.
-     - Waits for the AXI bridge: a memory holding AWREADY low while taking W early, with a peer reset.
+     - ``axi_s1``: the far memory holds AWREADY low while taking W early, and die A is reset mid-burst.
    * - S2
      - One lost link-up message leaves one die cold-started and the other with its old sequence state, and a
        warm link-up would not load credits.
