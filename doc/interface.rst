@@ -1008,8 +1008,9 @@ testbench observes both ends on the sender's ``lane_tx_o``. With ``F`` the first
 the receiver takes (good, with the up flag), ``L`` the cycle of the first word of ``F`` on the sender's
 ``lane_tx_o``, ``D`` and ``R`` the ``RTT.one_way`` and ``RTT.rtt`` fields and ``W`` the flit time (4, 8 or 16
 cycles), the nak decision is cycle ``L + D + W + 2``, and the first resent word must appear by cycle
-``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit, so a test that
-measures it forces the gap into that case too.
+``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit. While up, a die sends
+a control flit only as an echo of a ping, and no die pings while up, so that case cannot arise until the time
+sync is built.
 
 Reset
 -----
@@ -1137,10 +1138,9 @@ presented. Requests and responses waiting in transmit queues on either port wait
 manager port keeps presenting what it holds and takes R and B while its queues have room. After the retrain
 every transaction completes normally.
 
-Until replay is built, a message lost in a dropped flit breaks the bridge's assumption that every class
-delivers every message once and in order. The port outcome is then not specified: the transaction may never
-complete, a read may see its RLAST beat early, or W data may pair with the wrong AW, and the design's
-assertions stop a simulation at the first broken tracker invariant. Tests with lost flits wait for replay.
+The bridge relies on every class delivering every message once and in order, which replay gives across CRC
+errors and warm retrains (see Replay). The design's assertions stop a simulation at the first broken tracker
+invariant.
 
 Cold link-up
 ~~~~~~~~~~~~

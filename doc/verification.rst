@@ -132,10 +132,8 @@ source pushes every transfer it hands over, and a sink pops what it receives. Th
   with one beat of TLAST 1, TKEEP and TDATA zero and the same TID and TDEST, and no beat of another packet may
   come before it. A packet delivered from a beat other than its first is an error, and so is an abort beat
   outside a cold link-up.
-* A warm retrain requested by register makes every transfer then outstanding, and every transfer accepted
-  until the die is seen not up, droppable as well, because payload flits in flight are lost until replay
-  exists. A stream packet may then lose beats from its middle or end, so the packet checks restart at the
-  next delivered beat. No abort beat is allowed there.
+* A warm retrain loses nothing, because replay resends the payload flits in flight. Every transfer must
+  arrive once and in order across it, and no abort beat is allowed there.
 * At the end every transfer that is not droppable must have been delivered and no output packet may be open.
   The number of abort beats each die's ``m_axis`` gave must equal its ``CNT_ABORTED``.
 
@@ -233,6 +231,56 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
        sink of die B is held not ready, and each coherence class must keep half of its rate measured before, in
        two windows of the stall
      - rate per channel before and in each window, peak store use
+   * - ``replay_ber_x16``, ``replay_ber_x4``
+     - 141, 142
+     - random bit errors on the lanes under stream and coherence traffic both ways; nothing lost, duplicated or
+       reordered, and the wire monitor checks every resent flit against its first copy
+     - CRC errors, naks, replays, timeouts per die
+   * - ``replay_goodput``
+     - 301
+     - use case three at x16 and the longest wire: the same traffic without errors and then with one payload
+       flit in about 2,000 corrupted in each direction, acks and credit returns inside them lost with it;
+       nothing lost, duplicated or reordered, and the noisy goodput at least 90% of the clean one
+     - transfers per cycle clean and noisy, their ratio, flits corrupted and replayed
+   * - ``replay_start_*``
+     - 311 to 316
+     - x16, x8 and x4, each on a 3-cycle and a 41-cycle wire: 24 corrupted payload flits, and from the nak
+       decision to the first resent word, both read on the sender's lanes as the specification's Replay start
+       section sets out, at most ``RTT.rtt`` plus 8 cycles. The case of a nak word waiting behind a control
+       flit cannot be forced while the link is up, because no die pings then
+     - worst case, the bound, the arrival of that word at the receiver
+   * - ``replay_wrap``
+     - 321
+     - corrupted flits placed so that the replay crosses sequence 255 to 0
+     - replays across the wrap
+   * - ``replay_lane_kill``
+     - 322
+     - a lane dies in the middle of a replay and the link falls to x8; nothing lost
+     - killed lane, relink, width
+   * - ``replay_credit``
+     - 323
+     - eight corrupted payload flits that carried credit returns, then the far response port stalled: the far
+       stores must fill to exactly the reservation plus the cap of the kind that runs out first, so every
+       returned credit counted once; the wire monitor counts returns per credit code against messages
+     - returns per code, store use
+   * - ``replay_retrain``
+     - 324
+     - three register retrains while replays run; nothing lost
+     - retrains, replays
+   * - ``replay_widen``
+     - 325
+     - 15-message flits packed at x4 are resent after a retrain to x16; the receiver never extracts more than
+       one message a cycle (pacing) and nothing is lost
+     - resent flits over the x16 cap
+   * - ``replay_idle``
+     - 326
+     - corrupted idle and control flits cause no nak and no replay
+     - flits corrupted, counters
+   * - ``replay_window``
+     - 327
+     - the far die's acks are lost until 32 flits are unacked; new payload stops, idle flits keep flowing, the
+       replay timeout resends
+     - most unacked, idle flits during the stall, timeouts
 
 Every test starts from a reset of both dies, in which the first APB read of each die is started with the
 release of ``rst_ni`` and must complete after exactly two wait states with ``CTRL`` at 0x709. At its end every
@@ -307,7 +355,7 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
    * - ``axi_retrain``
      - 131
      - R1: twelve cycles of bit errors on one lane, then ``CTRL.retrain``; every AXI transaction must end OKAY
-       with its data (fails until replay is built)
+       with its data
      - CRC errors, retrains
    * - ``axi_peer_reset``
      - 132
@@ -648,22 +696,6 @@ feature lands.
    * - Feature
      - Test
      - Review cases
-   * - replay
-     - one corrupted flit in 2,000 with lost acks under stream and AXI traffic, nothing lost, duplicated or
-       reordered, goodput at least 90% of the error-free figure
-     - use case three
-   * - replay
-     - nak decision to first replayed beat at most the round trip register plus 8 cycles, x16, x8 and x4,
-       short and long wires
-     - R9
-   * - replay
-     - sequence wrap during replay, a lane dying mid-replay forcing x8, credit returns on a bad flit, retrain
-       mid-replay, retrain from x4 to x16 while 15-message flits replay, corrupted idle and control flits,
-       window full, and each counterexample of the replay models
-     - R11, S2
-   * - replay
-     - register retrain under traffic with nothing lost (the ``retrain`` test then drops its loss allowance)
-     - R1
    * - deterministic latency and time
      - use case one (500 retrains, every latency equal to N, N below the minimum refused), use case two
        (counters within one cycle), marker forced into sync, ping and echo flits, nak word requested while a
