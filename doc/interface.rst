@@ -373,14 +373,18 @@ carries the code and its count field up to 255 credits of that counter. The coun
 ties go to the lower code. A credit link message carries the owed count of all twelve counters, each up to 255,
 and is sent in one of two cases:
 
-* Spare room. At least two counters are owed, one to four slots of the flit being packed are left, and no class
-  that has its credits has a one-slot message waiting.
+* Spare room. At least two counters are owed, one to four slots of the flit being packed are left, and no
+  waiting message of a class that has its credits fits in them.
 * Urgency. One counter owes at least half of what this die advertises for its class and kind (reserved plus
   cap, halved and rounded down, and at least 1), the flit has a free slot, and the message would not take the
   slot that a waiting five-slot message with its credits needs (5, 10 or 15 slots left).
 
-A link credit message is placed ahead of the data messages. If the flit being packed is handed to the sender
-in the cycle the link message is placed, the message opens the next flit instead.
+When either case holds, the link credit message is picked ahead of the data messages.
+
+A spare-room message only ever fills the tail of the flit it was picked for. If that flit closes before the
+message is placed, because it reached its message cap or was handed to the sender, the message is dropped
+and its counts stay owed. A link credit message therefore takes room from a waiting data message only at
+urgency. An urgent message is not dropped, and it opens the next flit when its own flit closes first.
 
 Default configuration and wire delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

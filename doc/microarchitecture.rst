@@ -306,12 +306,15 @@ flit when there is one and the open flit otherwise. ``pick_ready_o`` is high whe
 message fits the free slots, so it depends on ``pick_msg_i`` within the cycle. ``pack_slots_free_o`` is
 registered and gives the free slots of the open flit. It shows zero only while a closed flit is waiting and
 the open one is full as well, so packing goes on while the send path waits for its choice. A pick in the cycle
-the send path takes the open flit opens the next flit at slot 0.
+the send path takes the open flit opens the next flit at slot 0. A link credit message is refused in that
+cycle instead, because the arbiter picked it for the tail of the flit that is leaving.
 
 The second image keeps picks flowing while a full flit waits for its choice. With one image, a flit at its cap
 would show no free slots until the send path took it, and no pick could be placed in that cycle. At x16 and x8
 that loses one cycle per flit, and the ``rate_x16`` and ``rate_x8`` runs then saw flits of 3 and 4 (7 and 8)
-messages in turn. The take changes only packer registers, so no path runs from the lane ready to the arbiter.
+messages in turn. Apart from the refusal of a link credit message, the take changes only packer registers.
+That refusal is the one path from the lane ready to the arbiter. It starts at the ready register of
+``ag_lane_tx`` and passes the send path's choice before it reaches ``pick_ready_o``.
 
 The send path chooses the next flit in the cycle ``ag_lane`` takes beat 2 of the current one: a resent flit
 that ``ag_replay`` has staged, when the link is up and pacing allows it, else a waiting control message when
@@ -784,7 +787,10 @@ messages.
 is the packer's free slots less the message being taken (free-after). A class is a candidate when its queue
 head is valid, it has the credits it needs and its message fits the free-after room. With no room left every
 class with a message and its credits is a candidate for the next flit. The link credit message is picked first
-when its policy allows, and the weighted round robin serves the rest. The round robin gives class ``c`` up to
+when its policy allows, and the weighted round robin serves the rest. The stage marks a link message picked
+for spare room. If the packer then shows more than four free slots while the message is still staged, its flit
+has closed or gone to the sender. The stage drops the message in that cycle and hands its twelve counts back
+to the owed counters, so it never opens a flit. An urgent link message is never dropped. The round robin gives class ``c`` up to
 its weight of picks per round and moves its pointer past every grant, so classes interleave within a round.
 
 Owed counts are 9 bits per credit code and rise two cycles after a read is picked. The header return (most owed
@@ -818,7 +824,8 @@ payload flit therefore never goes out.
 ``pick_ready_i``, ``pack_slots_free_i`` and ``tx_valid_i`` within the cycle, as it must for a queue head to
 leave once per cycle. With ``pick_valid_o`` and ``pick_ready_o`` it forms the only combinational path across
 unit boundaries, from the packer's free-slot register through the room and fit checks and the round robin into
-the pop of the ``ag_proto`` queues.
+the pop of the ``ag_proto`` queues. While a link credit message is staged, the path starts earlier, at the send
+path's take of the open flit (see Transmit).
 
 Sizing
 ~~~~~~

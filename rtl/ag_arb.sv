@@ -58,13 +58,11 @@ module ag_arb
 
   // TRANSMIT HEADS
   msg_head_t  [NumClasses-1:0] tx_head;
-  class_vec_t                  one_slot;
   class_vec_t                  full_size;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
       tx_head[c]   = msg_head_t'(tx_msg_i[c][$bits(msg_head_t)-1:0]);
-      one_slot[c]  = tx_head[c].len == 3'd1;
       full_size[c] = 32'(tx_head[c].len) == MaxMsgSlots;
     end
   end
@@ -75,16 +73,23 @@ module ag_arb
   logic         stage_valid_q;
   msg_t         stage_msg_q;
   logic   [2:0] stage_len_q;
+  logic         stage_spare_q;  // link message picked for a flit tail
   logic         stage_accept;
+  logic         stage_drop;
   logic         stage_open;
   slots_t       free_after;
 
-  assign pick_valid_o = stage_valid_q && link_up_i && (slots_t'(stage_len_q) <= pack_slots_free_i);
-  assign pick_msg_o   = stage_msg_q;
+  // The flit a tail link message was picked for can close on its message cap or go to the sender before the
+  // message is placed. The message is then dropped rather than opening the next flit, where it would cost a
+  // data message its slots, and its counts are owed again.
+  assign stage_drop   = stage_valid_q && stage_spare_q && link_up_i && (pack_slots_free_i > SpareSlotsMax);
+  assign pick_valid_o = stage_valid_q && link_up_i && !stage_drop
+                        && (slots_t'(stage_len_q) <= pack_slots_free_i);
+  assign pick_msg_o = stage_msg_q;
   assign pick_held_o  = stage_valid_q;
   assign stage_accept = pick_valid_o && pick_ready_i;
-  assign stage_open   = !stage_valid_q || stage_accept;
-  assign free_after   = pack_slots_free_i - (stage_accept ? slots_t'(stage_len_q) : '0);
+  assign stage_open = !stage_valid_q || stage_accept || stage_drop;
+  assign free_after = pack_slots_free_i - (stage_accept ? slots_t'(stage_len_q) : '0);
 
   // RETURNED CREDITS BY KIND
   typedef logic [CreditReturnW-1:0] return_t;
@@ -165,6 +170,9 @@ module ag_arb
   end
 
   // OWED CREDITS
+  // verilator lint_off UNUSEDSIGNAL
+  link_credit_msg_t stage_link;  // counts only
+  // verilator lint_on UNUSEDSIGNAL
   logic             link_multi;
   logic             link_urgent;
   link_credit_msg_t link_msg;
@@ -172,25 +180,29 @@ module ag_arb
   class_vec_t       rx_freed_head;
   class_vec_t       rx_freed_data;
 
+  assign stage_link = link_credit_msg_t'(stage_msg_q);
+
   ag_credit_rx u_credit_rx (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (cold_start_i),
-      .local_adv_i  (local_adv_i),
-      .freed_head_i (rx_freed_head),
-      .freed_data_i (rx_freed_data),
-      .hdr_valid_o  (hdr_credit_valid_o),
-      .hdr_code_o   (hdr_credit_class_o),
-      .hdr_count_o  (hdr_credit_count_o),
-      .hdr_take_i   (hdr_credit_take_i),
-      .link_multi_o (link_multi),
-      .link_urgent_o(link_urgent),
-      .link_msg_o   (link_msg),
-      .link_take_i  (link_pick)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (cold_start_i),
+      .local_adv_i      (local_adv_i),
+      .freed_head_i     (rx_freed_head),
+      .freed_data_i     (rx_freed_data),
+      .hdr_valid_o      (hdr_credit_valid_o),
+      .hdr_code_o       (hdr_credit_class_o),
+      .hdr_count_o      (hdr_credit_count_o),
+      .hdr_take_i       (hdr_credit_take_i),
+      .link_multi_o     (link_multi),
+      .link_urgent_o    (link_urgent),
+      .link_msg_o       (link_msg),
+      .link_take_i      (link_pick),
+      .link_back_i      (stage_drop),
+      .link_back_count_i(stage_link.count)
   );
 
   // LINK CREDIT MESSAGE
-  // It fills a flit tail that no waiting message can use, or goes early when one class owes half of its
+  // It fills a flit tail that no waiting message fits, or goes early when one class owes half of its
   // advertisement. It never takes the slot a five-slot message needs to complete the flit.
   logic spare_room;
   logic tail_only;
@@ -200,7 +212,7 @@ module ag_arb
 
   assign tail_only = (free_after != '0) && (free_after <= SpareSlotsMax);
   assign beat_aligned = free_after inside {slots_t'(5), slots_t'(10), slots_t'(15)};
-  assign spare_room = tail_only && ((waiting & one_slot) == '0);
+  assign spare_room = tail_only && ((waiting & fits) == '0);
   assign spare_send = link_multi && spare_room;
   assign urgent_send  = link_urgent && (free_after != '0)
                         && !(beat_aligned && ((waiting & full_size) != '0));
@@ -244,23 +256,29 @@ module ag_arb
   logic       stage_load;
   msg_t       stage_msg_d;
   logic [2:0] stage_len_d;
+  logic       stage_spare_d;
 
-  assign stage_load  = link_pick || data_pick;
+  assign stage_load = link_pick || data_pick;
   assign stage_msg_d = link_pick ? msg_t'(link_msg) : data_msg;
   assign stage_len_d = link_pick ? 3'd1 : data_len;
+  assign stage_spare_d = link_pick && !urgent_send;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_len_q   <= '0;
+      stage_spare_q <= 1'b0;
     end else if (cold_start_i) begin
       stage_valid_q <= 1'b0;
       stage_len_q   <= '0;
+      stage_spare_q <= 1'b0;
     end else if (stage_load) begin
       stage_valid_q <= 1'b1;
       stage_len_q   <= stage_len_d;
-    end else if (stage_accept) begin
+      stage_spare_q <= stage_spare_d;
+    end else if (stage_accept || stage_drop) begin
       stage_valid_q <= 1'b0;
+      stage_spare_q <= 1'b0;
     end
   end
 
@@ -315,12 +333,15 @@ module ag_arb
   `AG_ASSERT(PickClass,
              stage_valid_q |-> (32'(pick_head.cls) < NumClasses) || (pick_head.cls == CLS_LINK))
   `AG_ASSERT(PickLenMatches, stage_valid_q |-> pick_head.len == stage_len_q)
-  `AG_ASSERT(PickHeld, stage_valid_q && !stage_accept && !cold_start_i |=> $stable(pick_msg_o))
+  `AG_ASSERT(PickHeld, stage_valid_q && !stage_accept && !stage_drop && !cold_start_i |=> $stable
+                       (pick_msg_o))
   `AG_ASSERT(NoPickWhileDown, !link_up_i |-> tx_ready_o == '0)
   `AG_ASSERT(ReadyOneHot, $onehot0(tx_ready_o))
   `AG_ASSERT(ReadyNeedsValid, (tx_ready_o & ~tx_valid_i) == '0)
   `AG_ASSERT(StageLenKnown, stage_valid_q |-> stage_len_q inside {[3'd1 : 3'd5]})
   `AG_ASSERT(LinkNeedsRoom, link_pick |-> free_after != '0)
+  `AG_ASSERT(SpareIsLink, stage_spare_q |-> stage_valid_q && pick_head.cls == CLS_LINK)
+  `AG_ASSERT(SpareLinkInTail, stage_accept && stage_spare_q |-> pack_slots_free_i <= SpareSlotsMax)
   `AG_ASSERT_KNOWN(PickValidKnown, pick_valid_o)
   `AG_ASSERT_KNOWN(TxReadyKnown, tx_ready_o)
   `AG_ASSERT_KNOWN(RxValidKnown, rx_valid_o)
@@ -337,6 +358,7 @@ module ag_arb
 
   `AG_COVER(LinkSpare, link_pick && spare_send)
   `AG_COVER(LinkUrgent, link_pick && urgent_send && !spare_send)
+  `AG_COVER(SpareLinkDropped, stage_drop)
   `AG_COVER(PickForNextFlit, data_pick && free_after == '0)
   `AG_COVER(BackToBackSameClass, tx_ready_o != '0 && $past(tx_ready_o) == tx_ready_o)
   `AG_COVER(HeadCreditWithoutData, (tx_valid_i & needs_data & head_ok & ~data_ok) != '0)

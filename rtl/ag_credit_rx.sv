@@ -21,7 +21,11 @@ module ag_credit_rx
     output logic             link_multi_o,   // two or more counters owed
     output logic             link_urgent_o,  // a counter owes half its advertisement
     output link_credit_msg_t link_msg_o,
-    input  logic             link_take_i
+    input  logic             link_take_i,
+
+    // DROPPED LINK MESSAGE
+    input logic                                   link_back_i,
+    input logic [NumCreditCodes-1:0][CreditW-1:0] link_back_count_i
 );
 
   `include "ag_assert.svh"
@@ -58,6 +62,7 @@ module ag_credit_rx
   // leaves the offered amount owed and the offer stays valid.
   owed_t     [NumCreditCodes-1:0] avail;
   owed_t     [NumCreditCodes-1:0] owed_base;
+  owed_t     [NumCreditCodes-1:0] owed_back;
   owed_t     [NumCreditCodes-1:0] kept;
   credit_t   [NumCreditCodes-1:0] link_count;
   code_vec_t                      freed;
@@ -91,9 +96,10 @@ module ag_credit_rx
       if (link_take_i) begin
         owed_base[c] = avail[c] - owed_t'(link_count[c]);
       end
-      owed_d[c] = owed_base[c];
-      if (freed[c] && owed_base[c] != OwedMax) begin
-        owed_d[c] = owed_base[c] + owed_t'(1);
+      owed_back[c] = owed_base[c] + (link_back_i ? owed_t'(link_back_count_i[c]) : '0);
+      owed_d[c] = owed_back[c];
+      if (freed[c] && owed_back[c] != OwedMax) begin
+        owed_d[c] = owed_back[c] + owed_t'(1);
       end
     end
   end
@@ -220,7 +226,7 @@ module ag_credit_rx
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
 
   for (genvar c = 0; c < NumCreditCodes; c++) begin : g_code_checks
-    `AG_ASSERT(OwedNoSaturate, freed[c] |-> owed_base[c] != OwedMax)
+    `AG_ASSERT(OwedNoSaturate, freed[c] |-> owed_back[c] != OwedMax)
     `AG_ASSERT(OwedWithinStore, owed_q[c] <= owed_t'(RxBufDepth))
   end
 
@@ -229,6 +235,7 @@ module ag_credit_rx
   `AG_COVER(HdrTakeWithFree, hdr_taken && hdr_freed)
   `AG_COVER(UrgentRaised, urgent_q)
   `AG_COVER(LinkWhileOffered, link_take_i && hdr_hold)
+  `AG_COVER(LinkBackWithTake, link_back_i && link_take_i)
 `endif
 
 endmodule

@@ -59,8 +59,13 @@ module ag_flit_pack
 
   // HANDSHAKE
   // A pick is taken only if it fits, so the arbiter may offer a message longer than the free space and wait.
+  // A link message is refused while the open flit goes to the sender. The arbiter picked it for that flit,
+  // and it drops a tail message rather than let it open the next one.
+  logic                link_held;
+
   assign length       = SlotIdxW'(pick_msg_i[6:4]);  // msg_head_t.len
-  assign pick_ready_o = (length <= free_q);
+  assign link_held    = (pick_msg_i[ClassW-1:0] == ClassW'(CLS_LINK)) && take_i && !closed_q;
+  assign pick_ready_o = (length <= free_q) && !link_held;
   assign accept       = pick_valid_i && pick_ready_o;
 
   // The send path takes the closed flit when there is one, else the open one.
@@ -172,6 +177,7 @@ module ag_flit_pack
   `AG_ASSERT(CountNotAboveUsed1, image_q[1].count <= image_q[1].used)
   `AG_ASSERT_KNOWN(ReadyKnown, pick_ready_o)
   `AG_COVER(PickWhileClosedWaits, accept && closed_q && !take_i)
+  `AG_COVER(LinkHeldAtTake, pick_valid_i && link_held)
   `AG_COVER(FullBehindClosed, closed_q && (free_q == '0))
   `AG_COVER(TakeClosedAndClose, take_i && closed_q && closed_d && (open_d != open_q))
 
