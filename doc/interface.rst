@@ -381,10 +381,12 @@ and is sent in one of two cases:
 
 When either case holds, the link credit message is picked ahead of the data messages.
 
-A spare-room message only ever fills the tail of the flit it was picked for. If that flit closes before the
-message is placed, because it reached its message cap or was handed to the sender, the message is dropped
-and its counts stay owed. A link credit message therefore takes room from a waiting data message only at
-urgency. An urgent message is not dropped, and it opens the next flit when its own flit closes first.
+A spare-room message is meant for the tail of the flit it was picked for. That flit can close before the
+message is placed, because it reached its message cap or was handed to the sender. The message is then
+dropped and its counts stay owed if a message of a class with its credits was waiting in the cycle before.
+Otherwise it opens the next flit, where no waiting message needs the slot. A link credit message therefore
+takes room from a waiting data message only at urgency. An urgent message is never dropped, and it opens the
+next flit when its own flit closes first.
 
 Default configuration and wire delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

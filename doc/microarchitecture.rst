@@ -789,8 +789,9 @@ head is valid, it has the credits it needs and its message fits the free-after r
 class with a message and its credits is a candidate for the next flit. The link credit message is picked first
 when its policy allows, and the weighted round robin serves the rest. The stage marks a link message picked
 for spare room. If the packer then shows more than four free slots while the message is still staged, its flit
-has closed or gone to the sender. The stage drops the message in that cycle and hands its twelve counts back
-to the owed counters, so it never opens a flit. An urgent link message is never dropped. The round robin gives class ``c`` up to
+has closed or gone to the sender. When a registered flag shows that a class with its credits had a message
+waiting in the cycle before, the stage drops the message and hands its twelve counts back to the owed
+counters. Otherwise the message opens the next flit. An urgent link message is never dropped. The round robin gives class ``c`` up to
 its weight of picks per round and moves its pointer past every grant, so classes interleave within a round.
 
 Owed counts are 9 bits per credit code and rise two cycles after a read is picked. The header return (most owed

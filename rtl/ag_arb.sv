@@ -80,9 +80,13 @@ module ag_arb
   slots_t       free_after;
 
   // The flit a tail link message was picked for can close on its message cap or go to the sender before the
-  // message is placed. The message is then dropped rather than opening the next flit, where it would cost a
-  // data message its slots, and its counts are owed again.
-  assign stage_drop   = stage_valid_q && stage_spare_q && link_up_i && (pack_slots_free_i > SpareSlotsMax);
+  // message is placed. If data messages were waiting in the cycle before, the message is then dropped rather
+  // than opening the next flit, where it would cost one of them its slots, and its counts are owed again.
+  // Without waiting data it opens the next flit, so light traffic still returns every counter at once.
+  logic         data_waiting_q;
+
+  assign stage_drop = stage_valid_q && stage_spare_q && link_up_i && data_waiting_q
+                      && (pack_slots_free_i > SpareSlotsMax);
   assign pick_valid_o = stage_valid_q && link_up_i && !stage_drop
                         && (slots_t'(stage_len_q) <= pack_slots_free_i);
   assign pick_msg_o = stage_msg_q;
@@ -282,6 +286,14 @@ module ag_arb
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_waiting_q <= 1'b0;
+    end else begin
+      data_waiting_q <= waiting != '0;
+    end
+  end
+
   // Message data is not reset, its valid is.
   always_ff @(posedge clk_i) begin
     if (stage_load) begin
@@ -341,7 +353,6 @@ module ag_arb
   `AG_ASSERT(StageLenKnown, stage_valid_q |-> stage_len_q inside {[3'd1 : 3'd5]})
   `AG_ASSERT(LinkNeedsRoom, link_pick |-> free_after != '0)
   `AG_ASSERT(SpareIsLink, stage_spare_q |-> stage_valid_q && pick_head.cls == CLS_LINK)
-  `AG_ASSERT(SpareLinkInTail, stage_accept && stage_spare_q |-> pack_slots_free_i <= SpareSlotsMax)
   `AG_ASSERT_KNOWN(PickValidKnown, pick_valid_o)
   `AG_ASSERT_KNOWN(TxReadyKnown, tx_ready_o)
   `AG_ASSERT_KNOWN(RxValidKnown, rx_valid_o)

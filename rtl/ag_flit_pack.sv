@@ -60,7 +60,7 @@ module ag_flit_pack
   // HANDSHAKE
   // A pick is taken only if it fits, so the arbiter may offer a message longer than the free space and wait.
   // A link message is refused while the open flit goes to the sender. The arbiter picked it for that flit,
-  // and it drops a tail message rather than let it open the next one.
+  // and it decides whether the message is dropped or opens the next one.
   logic                link_held;
 
   assign length       = SlotIdxW'(pick_msg_i[6:4]);  // msg_head_t.len
