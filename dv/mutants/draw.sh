@@ -87,7 +87,8 @@ control=$((count / 2))
 { grep -P '^control\t' "$stream.shuffled" | head -n "$control" || true
   grep -P '^datapath\t' "$stream.shuffled" | head -n $((count - control)) || true; } >"$stream.drawn"
 [[ -f $table ]] || printf 'id\tunit\tfile\tline\told\tnew\ttest\n' >"$table"
-next=$(($(wc -l <"$table")))
+# numbers follow the highest id in the table, because rows whose line is gone leave it
+next=$(($(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1))
 row=0
 while IFS=$'\t' read -r kind unit target file line text; do
   code=${text%%//*}
