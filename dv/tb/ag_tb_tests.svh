@@ -473,6 +473,7 @@ class ag_tb_tests;
       "linkup_loss":     test_linkup_loss();
       "replay_ber_x16":  test_replay_ber(WIDTH_X16);
       "replay_ber_x4":   test_replay_ber(WIDTH_X4);
+      "replay_axi":      test_replay_axi();
 
       // counters and registers
       "marker_count":    test_marker_count();
