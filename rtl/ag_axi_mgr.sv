@@ -84,38 +84,7 @@ module ag_axi_mgr
   localparam int unsigned RxRoom = RxBufRdLat + 1;
   localparam int unsigned DueW = 8;
 
-  typedef struct packed {
-    logic [3:0]  region;
-    logic [3:0]  qos;
-    logic [2:0]  prot;
-    logic [3:0]  cache;
-    logic        lock;
-    logic [1:0]  burst;
-    logic [2:0]  size;
-    logic [7:0]  len;
-    logic [63:0] addr;
-    logic [7:0]  id;
-  } addr_entry_t;
-
-  typedef struct packed {
-    logic [511:0] data;
-    logic [63:0]  strb;
-    logic         last;
-  } w_entry_t;
-
-  typedef struct packed {
-    logic [511:0] data;
-    logic         last;
-    logic [1:0]   resp;
-    logic [7:0]   id;
-  } r_entry_t;
-
-  typedef struct packed {
-    logic [1:0] resp;
-    logic [7:0] id;
-  } b_entry_t;
-
-  function automatic addr_entry_t addr_entry(input msg_t raw);
+  function automatic axi_addr_entry_t addr_entry(input msg_t raw);
     // verilator lint_off UNUSEDSIGNAL
     axi_addr_msg_t msg;  // head, reserved bits and padding
     // verilator lint_on UNUSEDSIGNAL
@@ -148,32 +117,32 @@ module ag_axi_mgr
   assign drop_in = cold_start_i || settle_q != '0;
 
   // INPUT QUEUES
-  addr_entry_t                  aw_head;
-  addr_entry_t                  ar_head;
-  w_entry_t                     w_head;
+  axi_addr_entry_t                  aw_head;
+  axi_addr_entry_t                  ar_head;
+  axi_w_entry_t                     w_head;
   // verilator lint_off UNUSEDSIGNAL
-  axi_w_msg_t                   w_in;  // reserved bits
+  axi_w_msg_t                       w_in;  // reserved bits
   // verilator lint_on UNUSEDSIGNAL
-  logic                         aw_fifo_valid;
-  logic                         ar_fifo_valid;
-  logic                         w_fifo_valid;
-  logic        [AddrCountW-1:0] aw_count_next;
-  logic        [AddrCountW-1:0] ar_count_next;
-  logic        [   WCountW-1:0] w_count_next;
-  logic                         aw_load;
-  logic                         ar_load;
-  logic                         w_load_norm;
-  logic                         w_load_fill;
+  logic                             aw_fifo_valid;
+  logic                             ar_fifo_valid;
+  logic                             w_fifo_valid;
+  logic            [AddrCountW-1:0] aw_count_next;
+  logic            [AddrCountW-1:0] ar_count_next;
+  logic            [   WCountW-1:0] w_count_next;
+  logic                             aw_load;
+  logic                             ar_load;
+  logic                             w_load_norm;
+  logic                             w_load_fill;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic        [AddrCountW-1:0] aw_count;
-  logic        [AddrCountW-1:0] ar_count;
-  logic        [   WCountW-1:0] w_count;
+  logic            [AddrCountW-1:0] aw_count;
+  logic            [AddrCountW-1:0] ar_count;
+  logic            [   WCountW-1:0] w_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  w_entry_t                     w_in_entry;
-  r_entry_t                     r_in_entry;
-  b_entry_t                     b_in_entry;
+  axi_w_entry_t                     w_in_entry;
+  axi_r_entry_t                     r_in_entry;
+  axi_b_entry_t                     b_in_entry;
 
   assign w_in = axi_w_msg_t'(w_msg_i);
   assign w_in_entry = '{data: w_in.data, strb: w_in.strb, last: w_in.last};
@@ -186,7 +155,7 @@ module ag_axi_mgr
   assign b_in_entry = '{resp: m_axi_bresp_i, id: m_axi_bid_i};
 
   ag_msg_fifo #(
-      .Width($bits(addr_entry_t)),
+      .Width($bits(axi_addr_entry_t)),
       .Depth(AddrDepth)
   ) u_aw_fifo (
       .clk_i       (clk_i),
@@ -202,7 +171,7 @@ module ag_axi_mgr
   );
 
   ag_msg_fifo #(
-      .Width($bits(addr_entry_t)),
+      .Width($bits(axi_addr_entry_t)),
       .Depth(AddrDepth)
   ) u_ar_fifo (
       .clk_i       (clk_i),
@@ -218,7 +187,7 @@ module ag_axi_mgr
   );
 
   ag_msg_fifo #(
-      .Width($bits(w_entry_t)),
+      .Width($bits(axi_w_entry_t)),
       .Depth(WDepth)
   ) u_w_fifo (
       .clk_i       (clk_i),
@@ -262,16 +231,16 @@ module ag_axi_mgr
   // AW AND AR OUTPUT
   // An AW and the AR stay presented through a cold link-up, since valid may not fall
   // before its transfer.
-  addr_entry_t                  aw_out_q;
-  addr_entry_t                  ar_out_q;
-  logic                         aw_out_valid_q;
-  logic                         ar_out_valid_q;
-  logic                         owed_valid;
-  logic        [OwedCountW-1:0] owed_count;
-  logic        [           7:0] owed_len;
+  axi_addr_entry_t                  aw_out_q;
+  axi_addr_entry_t                  ar_out_q;
+  logic                             aw_out_valid_q;
+  logic                             ar_out_valid_q;
+  logic                             owed_valid;
+  logic            [OwedCountW-1:0] owed_count;
+  logic            [           7:0] owed_len;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic        [OwedCountW-1:0] owed_count_next;
+  logic            [OwedCountW-1:0] owed_count_next;
   // verilator lint_on UNUSEDSIGNAL
 
   assign aw_load = (!aw_out_valid_q || m_axi_awready_i) && aw_fifo_valid && !drain_q
@@ -327,11 +296,11 @@ module ag_axi_mgr
   // BURSTS OWED W BEATS
   // A burst enters when its AW is loaded for presentation, so its first W beat can show no
   // earlier than the cycle after AWVALID rises.
-  logic     [7:0] w_beat_q;
-  logic           w_last_beat;
-  w_entry_t       w_out_q;
-  logic           w_out_valid_q;
-  logic           w_out_free;
+  logic         [7:0] w_beat_q;
+  logic               w_last_beat;
+  axi_w_entry_t       w_out_q;
+  logic               w_out_valid_q;
+  logic               w_out_free;
 
   assign w_out_free  = !w_out_valid_q || m_axi_wready_i;
   assign w_last_beat = w_beat_q == owed_len;
@@ -422,18 +391,18 @@ module ag_axi_mgr
   end
 
   // R AND B TO THE LINK
-  r_entry_t                    r_head;
-  b_entry_t                    b_head;
-  axi_r_msg_t                  r_msg;
-  axi_b_msg_t                  b_msg;
-  logic                        r_ready_q;
-  logic                        b_ready_q;
-  logic       [RespCountW-1:0] r_count;
-  logic       [RespCountW-1:0] b_count;
-  logic       [RespCountW-1:0] r_count_next;
-  logic       [RespCountW-1:0] b_count_next;
-  logic                        r_drop;
-  logic                        b_drop;
+  axi_r_entry_t                  r_head;
+  axi_b_entry_t                  b_head;
+  axi_r_msg_t                    r_msg;
+  axi_b_msg_t                    b_msg;
+  logic                          r_ready_q;
+  logic                          b_ready_q;
+  logic         [RespCountW-1:0] r_count;
+  logic         [RespCountW-1:0] b_count;
+  logic         [RespCountW-1:0] r_count_next;
+  logic         [RespCountW-1:0] b_count_next;
+  logic                          r_drop;
+  logic                          b_drop;
 
   assign r_fire = m_axi_rvalid_i && r_ready_q;
   assign b_fire = m_axi_bvalid_i && b_ready_q;
@@ -441,7 +410,7 @@ module ag_axi_mgr
   assign b_drop = drain_q || cold_start_i;
 
   ag_msg_fifo #(
-      .Width($bits(r_entry_t)),
+      .Width($bits(axi_r_entry_t)),
       .Depth(RespDepth)
   ) u_r_fifo (
       .clk_i       (clk_i),
@@ -457,7 +426,7 @@ module ag_axi_mgr
   );
 
   ag_msg_fifo #(
-      .Width($bits(b_entry_t)),
+      .Width($bits(axi_b_entry_t)),
       .Depth(RespDepth)
   ) u_b_fifo (
       .clk_i       (clk_i),

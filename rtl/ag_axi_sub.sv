@@ -89,42 +89,11 @@ module ag_axi_sub
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   typedef struct packed {
-    logic [3:0]  region;
-    logic [3:0]  qos;
-    logic [2:0]  prot;
-    logic [3:0]  cache;
-    logic        lock;
-    logic [1:0]  burst;
-    logic [2:0]  size;
-    logic [7:0]  len;
-    logic [63:0] addr;
-    logic [7:0]  id;
-  } addr_entry_t;
-
-  typedef struct packed {
-    logic [511:0] data;
-    logic [63:0]  strb;
-    logic         last;
-  } w_entry_t;
-
-  typedef struct packed {
-    logic [511:0] data;
-    logic         last;
-    logic [1:0]   resp;
-    logic [7:0]   id;
-  } r_entry_t;
-
-  typedef struct packed {
-    logic [1:0] resp;
-    logic [7:0] id;
-  } b_entry_t;
-
-  typedef struct packed {
     logic [7:0]      len;
     logic [IdxW-1:0] idx;
   } owed_entry_t;
 
-  function automatic msg_t addr_msg(input addr_entry_t entry, input msg_class_e cls);
+  function automatic msg_t addr_msg(input axi_addr_entry_t entry, input msg_class_e cls);
     axi_addr_msg_t msg;
     msg          = '0;
     msg.head.cls = cls;
@@ -255,18 +224,18 @@ module ag_axi_sub
   );
 
   // AW AND AR QUEUES
-  addr_entry_t                  aw_entry;
-  addr_entry_t                  ar_entry;
-  addr_entry_t                  aw_head;
-  addr_entry_t                  ar_head;
-  logic                         aw_ready_q;
-  logic                         ar_ready_q;
-  logic        [AddrCountW-1:0] aw_count_next;
-  logic        [AddrCountW-1:0] ar_count_next;
+  axi_addr_entry_t                  aw_entry;
+  axi_addr_entry_t                  ar_entry;
+  axi_addr_entry_t                  aw_head;
+  axi_addr_entry_t                  ar_head;
+  logic                             aw_ready_q;
+  logic                             ar_ready_q;
+  logic            [AddrCountW-1:0] aw_count_next;
+  logic            [AddrCountW-1:0] ar_count_next;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic        [AddrCountW-1:0] aw_count;
-  logic        [AddrCountW-1:0] ar_count;
+  logic            [AddrCountW-1:0] aw_count;
+  logic            [AddrCountW-1:0] ar_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign aw_fire = s_axi_awvalid_i && aw_ready_q;
@@ -299,7 +268,7 @@ module ag_axi_sub
       };
 
   ag_msg_fifo #(
-      .Width($bits(addr_entry_t)),
+      .Width($bits(axi_addr_entry_t)),
       .Depth(AddrDepth)
   ) u_aw_fifo (
       .clk_i       (clk_i),
@@ -315,7 +284,7 @@ module ag_axi_sub
   );
 
   ag_msg_fifo #(
-      .Width($bits(addr_entry_t)),
+      .Width($bits(axi_addr_entry_t)),
       .Depth(AddrDepth)
   ) u_ar_fifo (
       .clk_i       (clk_i),
@@ -377,22 +346,22 @@ module ag_axi_sub
   end
 
   // W QUEUE
-  w_entry_t                 w_head;
-  axi_w_msg_t               w_msg;
-  logic       [WCountW-1:0] w_count_next;
-  logic                     w_drop;
+  axi_w_entry_t               w_head;
+  axi_w_msg_t                 w_msg;
+  logic         [WCountW-1:0] w_count_next;
+  logic                       w_drop;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic       [WCountW-1:0] w_count;
+  logic         [WCountW-1:0] w_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  w_entry_t                 w_new;
+  axi_w_entry_t               w_new;
 
   assign w_drop = wr_abort_q || down_q || abort_start;
   assign w_new  = '{data: s_axi_wdata_i, strb: s_axi_wstrb_i, last: s_axi_wlast_i};
 
   ag_msg_fifo #(
-      .Width($bits(w_entry_t)),
+      .Width($bits(axi_w_entry_t)),
       .Depth(WDepth)
   ) u_w_fifo (
       .clk_i       (clk_i),
@@ -447,35 +416,35 @@ module ag_axi_sub
   assign s_axi_wready_o  = w_ready_q;
 
   // R FROM THE LINK
-  r_entry_t                    r_in;
-  r_entry_t                    r_head;
+  axi_r_entry_t                  r_in;
+  axi_r_entry_t                  r_head;
   // verilator lint_off UNUSEDSIGNAL
-  axi_r_msg_t                  r_msg;  // reserved bits
+  axi_r_msg_t                    r_msg;  // reserved bits
   // verilator lint_on UNUSEDSIGNAL
-  logic                        r_fifo_valid;
-  logic       [RespCountW-1:0] r_count_next;
-  logic                        r_class_ready_q;
+  logic                          r_fifo_valid;
+  logic         [RespCountW-1:0] r_count_next;
+  logic                          r_class_ready_q;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic       [RespCountW-1:0] r_count;
+  logic         [RespCountW-1:0] r_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign r_msg = axi_r_msg_t'(r_msg_i);
   assign r_in  = '{data: r_msg.data, last: r_msg.last, resp: r_msg.resp, id: r_msg.id};
 
   // R OUTPUT
-  r_entry_t r_out_q;
-  logic     r_out_valid_q;
-  logic     r_out_free;
-  logic     r_load_abort;
-  logic     r_load_fifo;
+  axi_r_entry_t r_out_q;
+  logic         r_out_valid_q;
+  logic         r_out_free;
+  logic         r_load_abort;
+  logic         r_load_fifo;
 
   assign r_out_free   = !r_out_valid_q || s_axi_rready_i;
   assign r_load_abort = r_out_free && rd_abort_q && !rd_empty;
   assign r_load_fifo  = r_out_free && !drop_r && r_fifo_valid;
 
   ag_msg_fifo #(
-      .Width($bits(r_entry_t)),
+      .Width($bits(axi_r_entry_t)),
       .Depth(RespDepth)
   ) u_r_fifo (
       .clk_i       (clk_i),
@@ -521,18 +490,18 @@ module ag_axi_sub
   assign s_axi_rlast_o   = r_out_q.last;
 
   // B FROM THE LINK
-  b_entry_t                    b_in;
-  b_entry_t                    b_head;
+  axi_b_entry_t                  b_in;
+  axi_b_entry_t                  b_head;
   // verilator lint_off UNUSEDSIGNAL
-  axi_b_msg_t                  b_msg;  // reserved bits and padding
+  axi_b_msg_t                    b_msg;  // reserved bits and padding
   // verilator lint_on UNUSEDSIGNAL
-  logic                        b_fifo_valid;
-  logic       [RespCountW-1:0] b_count_next;
-  logic                        b_class_ready_q;
-  logic                        wr_head_w_done;
+  logic                          b_fifo_valid;
+  logic         [RespCountW-1:0] b_count_next;
+  logic                          b_class_ready_q;
+  logic                          wr_head_w_done;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic       [RespCountW-1:0] b_count;
+  logic         [RespCountW-1:0] b_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign b_msg          = axi_b_msg_t'(b_msg_i);
@@ -540,18 +509,18 @@ module ag_axi_sub
   assign wr_head_w_done = !(owed_valid && owed_head.idx == wr_head_idx);
 
   // B OUTPUT
-  b_entry_t b_out_q;
-  logic     b_out_valid_q;
-  logic     b_out_free;
-  logic     b_load_abort;
-  logic     b_load_fifo;
+  axi_b_entry_t b_out_q;
+  logic         b_out_valid_q;
+  logic         b_out_free;
+  logic         b_load_abort;
+  logic         b_load_fifo;
 
   assign b_out_free   = !b_out_valid_q || s_axi_bready_i;
   assign b_load_abort = b_out_free && wr_abort_q && !wr_empty && wr_head_w_done;
   assign b_load_fifo  = b_out_free && !drop_b && b_fifo_valid;
 
   ag_msg_fifo #(
-      .Width($bits(b_entry_t)),
+      .Width($bits(axi_b_entry_t)),
       .Depth(RespDepth)
   ) u_b_fifo (
       .clk_i       (clk_i),

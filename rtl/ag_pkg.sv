@@ -104,9 +104,9 @@ package ag_pkg;
 
   // bytes 4 to 7, slot s at bits 2s+1:2s
   typedef struct packed {
-    logic                       rsvd;
-    logic                       up;  // sender holds the peer's link-up message
-    slot_code_e [NumSlots-1:0]  slot;
+    logic                      rsvd;
+    logic                      up;    // sender holds the peer's link-up message
+    slot_code_e [NumSlots-1:0] slot;
   } slot_map_t;
 
   // MESSAGES
@@ -115,7 +115,7 @@ package ag_pkg;
 
   typedef struct packed {
     logic              rsvd;
-    logic [2:0]        len;  // slots, 1 to 5
+    logic [2:0]        len;   // slots, 1 to 5
     logic [ClassW-1:0] cls;
   } msg_head_t;
 
@@ -172,6 +172,38 @@ package ag_pkg;
     logic [7:0]   id;
     msg_head_t    head;
   } axi_b_msg_t;
+
+  // AXI channel contents as the bridge queues and tracks them
+  typedef struct packed {
+    logic [3:0]  region;
+    logic [3:0]  qos;
+    logic [2:0]  prot;
+    logic [3:0]  cache;
+    logic        lock;
+    logic [1:0]  burst;
+    logic [2:0]  size;
+    logic [7:0]  len;
+    logic [63:0] addr;
+    logic [7:0]  id;
+  } axi_addr_entry_t;
+
+  typedef struct packed {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    logic         last;
+  } axi_w_entry_t;
+
+  typedef struct packed {
+    logic [511:0] data;
+    logic         last;
+    logic [1:0]   resp;
+    logic [7:0]   id;
+  } axi_r_entry_t;
+
+  typedef struct packed {
+    logic [1:0] resp;
+    logic [7:0] id;
+  } axi_b_entry_t;
 
   // coherence: one slot without data, five with
   localparam int unsigned CohPayloadW = 120;
@@ -367,32 +399,32 @@ package ag_pkg;
 
   // CONFIGURATION SEEN BY THE UNITS
   typedef struct packed {
-    logic                 link_en;
-    width_e               max_width;
-    logic                 retrain_req;     // one-cycle pulse
-    logic [15:0]          am_interval;     // words between markers
-    logic [15:0]          pattern_words;   // pattern test length per lane
-    logic [7:0]           pattern_err_max; // word errors a good lane may show
-    logic [15:0]          crc_window;      // cycles
-    logic [7:0]           crc_thresh;      // CRC errors per window that retrain
-    logic [7:0]           marker_thresh;   // marker errors on one lane that retrain
-    logic [19:0]          train_timeout;   // cycles per training step
-    logic [19:0]          backoff;         // cycles before a retry
-    logic [3:0]           cold_after;      // failed trainings in a row that go cold
+    logic        link_en;
+    width_e      max_width;
+    logic        retrain_req;      // one-cycle pulse
+    logic [15:0] am_interval;      // words between markers
+    logic [15:0] pattern_words;    // pattern test length per lane
+    logic [7:0]  pattern_err_max;  // word errors a good lane may show
+    logic [15:0] crc_window;       // cycles
+    logic [7:0]  crc_thresh;       // CRC errors per window that retrain
+    logic [7:0]  marker_thresh;    // marker errors on one lane that retrain
+    logic [19:0] train_timeout;    // cycles per training step
+    logic [19:0] backoff;          // cycles before a retry
+    logic [3:0]  cold_after;       // failed trainings in a row that go cold
   } train_cfg_t;
 
   typedef struct packed {
-    link_state_e              state;
-    width_e                   width;
-    logic                     up;
-    logic                     cold;
-    logic                     reversed;
-    logic [NumLanes-1:0]      tx_lanes;     // physical lanes used to send
-    logic [NumLanes-1:0]      rx_lanes;     // physical lanes used to receive
-    logic [15:0]              rtt;          // flit round trip, cycles
-    logic [15:0]              one_way;      // lane-boundary one-way delay D, cycles
-    logic                     train_fail;   // pulse per failed training
-    logic                     retrain;      // pulse per retrain started from up
+    link_state_e         state;
+    width_e              width;
+    logic                up;
+    logic                cold;
+    logic                reversed;
+    logic [NumLanes-1:0] tx_lanes;    // physical lanes used to send
+    logic [NumLanes-1:0] rx_lanes;    // physical lanes used to receive
+    logic [15:0]         rtt;         // flit round trip, cycles
+    logic [15:0]         one_way;     // lane-boundary one-way delay D, cycles
+    logic                train_fail;  // pulse per failed training
+    logic                retrain;     // pulse per retrain started from up
   } train_status_t;
 
   // FIXED PIPELINE DEPTHS
