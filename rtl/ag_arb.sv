@@ -16,15 +16,15 @@ module ag_arb
     output logic [NumClasses-1:0] tx_ready_o,
 
     // TO AG_FLIT
-    output logic                       pick_valid_o,
-    output msg_t                       pick_msg_o,
-    output logic                       pick_held_o,         // a message waits in the stage, link up or not
-    input  logic                       pick_ready_i,
-    input  logic         [        3:0] pack_slots_free_i,
-    output logic                       hdr_credit_valid_o,
-    output credit_code_t               hdr_credit_class_o,
-    output logic         [CreditW-1:0] hdr_credit_count_o,
-    input  logic                       hdr_credit_take_i,
+    output logic pick_valid_o,
+    output msg_t pick_msg_o,
+    output logic pick_held_o,  // a message waits in the stage, link up or not
+    input logic pick_ready_i,
+    input logic [3:0] pack_slots_free_i,
+    output logic hdr_credit_valid_o,
+    output credit_code_t hdr_credit_class_o,
+    output logic [CreditW-1:0] hdr_credit_count_o,
+    input logic hdr_credit_take_i,
 
     // FROM AG_FLIT
     input logic                           rx_msg_valid_i,
@@ -90,7 +90,7 @@ module ag_arb
   assign pick_valid_o = stage_valid_q && link_up_i && !stage_drop
                         && (slots_t'(stage_len_q) <= pack_slots_free_i);
   assign pick_msg_o = stage_msg_q;
-  assign pick_held_o  = stage_valid_q;
+  assign pick_held_o = stage_valid_q;
   assign stage_accept = pick_valid_o && pick_ready_i;
   assign stage_open = !stage_valid_q || stage_accept || stage_drop;
   assign free_after = pack_slots_free_i - (stage_accept ? slots_t'(stage_len_q) : '0);

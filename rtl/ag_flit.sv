@@ -21,15 +21,15 @@ module ag_flit
     input logic [    15:0] nak_timer_i,
 
     // MESSAGES FROM AG_ARB
-    input  logic                     pick_valid_i,
-    input  msg_t                     pick_msg_i,
-    input  logic                     pick_held_i,         // a message waits in the arbiter's stage
-    output logic                     pick_ready_o,
-    output logic       [        3:0] pack_slots_free_o,   // slots left in the flit being packed
-    input  logic                     hdr_credit_valid_i,
-    input  logic       [ ClassW-1:0] hdr_credit_class_i,
-    input  logic       [CreditW-1:0] hdr_credit_count_i,
-    output logic                     hdr_credit_take_o,
+    input  logic               pick_valid_i,
+    input  msg_t               pick_msg_i,
+    input  logic               pick_held_i,         // a message waits in the arbiter's stage
+    output logic               pick_ready_o,
+    output logic [        3:0] pack_slots_free_o,   // slots left in the flit being packed
+    input  logic               hdr_credit_valid_i,
+    input  logic [ ClassW-1:0] hdr_credit_class_i,
+    input  logic [CreditW-1:0] hdr_credit_count_i,
+    output logic               hdr_credit_take_o,
 
     // CONTROL MESSAGES
     input  logic                   ctrl_tx_valid_i,
@@ -77,7 +77,7 @@ module ag_flit
     output logic       cnt_nak_o,
     output logic       cnt_replay_o,
     output logic       cnt_timeout_o,
-    output logic [2:0] drop_stream_o,  // messages dropped by a cold start, this cycle
+    output logic [2:0] drop_stream_o,     // messages dropped by a cold start, this cycle
     output logic [4:0] drop_coh_o
 );
 

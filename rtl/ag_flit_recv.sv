@@ -32,16 +32,16 @@ module ag_flit_recv
     output logic [NumSlots-1:0][2:0] drain_len_o,
 
     // VERDICT
-    output logic                     ctrl_rx_valid_o,
-    output ctrl_msg_t                ctrl_rx_o,
-    output logic       [ StampW-1:0] ctrl_rx_stamp_o,
-    output logic                     rx_credit_valid_o,
-    output logic       [ ClassW-1:0] rx_credit_class_o,
-    output logic       [CreditW-1:0] rx_credit_count_o,
-    output logic                     rx_crc_err_o,
-    output logic                     rx_up_flag_o,
-    output logic                     rx_hdr_valid_o,
-    output flit_hdr_t                rx_hdr_o
+    output logic                    ctrl_rx_valid_o,
+    output ctrl_msg_t               ctrl_rx_o,
+    output logic      [ StampW-1:0] ctrl_rx_stamp_o,
+    output logic                    rx_credit_valid_o,
+    output logic      [ ClassW-1:0] rx_credit_class_o,
+    output logic      [CreditW-1:0] rx_credit_count_o,
+    output logic                    rx_crc_err_o,
+    output logic                    rx_up_flag_o,
+    output logic                    rx_hdr_valid_o,
+    output flit_hdr_t               rx_hdr_o
 );
 
   `include "ag_assert.svh"

@@ -60,14 +60,14 @@ module ag_regs
 
     // REPLAY
     output logic [15:0] replay_timeout_o,
-    output logic [ 7:0] replay_limit_o,
+    output logic [7:0] replay_limit_o,
     output logic [15:0] nak_timer_o,
-    input  logic        replay_cnt_nak_i,
-    input  logic        replay_cnt_replay_i,
-    input  logic        replay_cnt_timeout_i,
-    input  logic        replay_retrain_i,
+    input logic replay_cnt_nak_i,
+    input logic replay_cnt_replay_i,
+    input logic replay_cnt_timeout_i,
+    input logic replay_retrain_i,
     input  logic [ 2:0] replay_drop_stream_i,  // messages dropped by a cold start after leaving the queue
-    input  logic [ 4:0] replay_drop_coh_i,
+    input logic [4:0] replay_drop_coh_i,
 
     // TIME
     input logic [StampW-1:0] time_i
@@ -209,55 +209,55 @@ module ag_regs
   endfunction
 
   // STORAGE
-  ctrl_reg_t                                    ctrl_q;
-  ctrl_reg_t                                    ctrl_d;
-  logic                                         retrain_q;
-  logic        [          15:0]                 am_interval_q;
-  logic        [          15:0]                 pattern_words_q;
-  logic        [           7:0]                 pattern_err_max_q;
-  logic        [          15:0]                 crc_window_q;
-  logic        [           7:0]                 crc_thresh_q;
-  logic        [           7:0]                 marker_thresh_q;
-  logic        [          19:0]                 train_timeout_q;
-  logic        [          19:0]                 backoff_q;
-  logic        [           3:0]                 cold_after_q;
-  logic        [          15:0]                 replay_timeout_q;
-  logic        [           7:0]                 replay_limit_q;
-  logic        [          15:0]                 nak_timer_q;
-  logic        [           6:0]                 det_n_q;
-  logic        [           1:0]                 stream_share_q;
-  logic        [NumClasses-1:0][           3:0] weight_q;
-  credit_adv_t                                  adv_q;
-  credit_adv_t                                  adv_pending_q;
-  err_reg_t                                     err_q;
-  err_reg_t                                     err_set;
-  int_reg_t                                     int_q;
-  int_reg_t                                     int_set;
-  int_reg_t                                     int_en_q;
-  logic                                         irq_q;
-  logic                                         up_q;
-  logic        [          31:0]                 time_hi_q;
-  logic        [          31:0]                 mbox_tx_lo_q;
-  logic        [          19:0]                 mbox_tx_hi_q;
-  logic        [          51:0]                 mbox_rx_q;
-  logic                                         mbox_rx_valid_q;
-  logic                                         mbox_overrun_q;
-  logic        [    NumCnt-1:0][      CntW-1:0] cnt_q;
-  logic        [    NumCnt-1:0][      IncW-1:0] cnt_inc;
-  logic        [    NumCnt-1:0]                 cnt_clear;
-  logic        [  NumLanes-1:0][MarkerCntW-1:0] marker_cnt_q;
-  logic        [  NumLanes-1:0]                 marker_clear;
-  logic [NumReplayCnt-1:0][CntW-1:0] replay_cnt_q;
-  logic [NumReplayCnt-1:0]           replay_event;
-  logic [NumReplayCnt-1:0]           replay_clear;
+  ctrl_reg_t                                      ctrl_q;
+  ctrl_reg_t                                      ctrl_d;
+  logic                                           retrain_q;
+  logic        [            15:0]                 am_interval_q;
+  logic        [            15:0]                 pattern_words_q;
+  logic        [             7:0]                 pattern_err_max_q;
+  logic        [            15:0]                 crc_window_q;
+  logic        [             7:0]                 crc_thresh_q;
+  logic        [             7:0]                 marker_thresh_q;
+  logic        [            19:0]                 train_timeout_q;
+  logic        [            19:0]                 backoff_q;
+  logic        [             3:0]                 cold_after_q;
+  logic        [            15:0]                 replay_timeout_q;
+  logic        [             7:0]                 replay_limit_q;
+  logic        [            15:0]                 nak_timer_q;
+  logic        [             6:0]                 det_n_q;
+  logic        [             1:0]                 stream_share_q;
+  logic        [  NumClasses-1:0][           3:0] weight_q;
+  credit_adv_t                                    adv_q;
+  credit_adv_t                                    adv_pending_q;
+  err_reg_t                                       err_q;
+  err_reg_t                                       err_set;
+  int_reg_t                                       int_q;
+  int_reg_t                                       int_set;
+  int_reg_t                                       int_en_q;
+  logic                                           irq_q;
+  logic                                           up_q;
+  logic        [            31:0]                 time_hi_q;
+  logic        [            31:0]                 mbox_tx_lo_q;
+  logic        [            19:0]                 mbox_tx_hi_q;
+  logic        [            51:0]                 mbox_rx_q;
+  logic                                           mbox_rx_valid_q;
+  logic                                           mbox_overrun_q;
+  logic        [      NumCnt-1:0][      CntW-1:0] cnt_q;
+  logic        [      NumCnt-1:0][      IncW-1:0] cnt_inc;
+  logic        [      NumCnt-1:0]                 cnt_clear;
+  logic        [    NumLanes-1:0][MarkerCntW-1:0] marker_cnt_q;
+  logic        [    NumLanes-1:0]                 marker_clear;
+  logic        [NumReplayCnt-1:0][      CntW-1:0] replay_cnt_q;
+  logic        [NumReplayCnt-1:0]                 replay_event;
+  logic        [NumReplayCnt-1:0]                 replay_clear;
 
   // SIDEBAND
-  logic                                         mbox_send;
-  logic                                         mbox_busy;
-  logic                                         mbox_tx_done;
-  logic                                         mbox_rx_new;
-  logic        [          51:0]                 mbox_rx_payload;
-  logic                                         sb_drop;
+  logic                                           mbox_send;
+  logic                                           mbox_busy;
+  logic                                           mbox_tx_done;
+  logic                                           mbox_rx_new;
+  logic        [            51:0]                 mbox_rx_payload;
+  logic                                           sb_drop;
 
   assign mbox_send = wr_en && paddr_i == RegMboxTxHi;
 
@@ -355,54 +355,54 @@ module ag_regs
     rd_data   = '0;
     rd_mapped = 1'b1;
     case (paddr_i)
-      RegCtrl:          rd_data = ctrl_q;
-      RegStatus:        rd_data = status_word;
-      RegLaneTx:        rd_data = 32'(status_i.tx_lanes);
-      RegLaneRx:        rd_data = 32'(status_i.rx_lanes);
-      RegRtt:           rd_data = {status_i.one_way, status_i.rtt};
-      RegErrStatus:     rd_data = err_q;
-      RegIntStatus:     rd_data = int_q;
-      RegIntEnable:     rd_data = int_en_q;
-      RegDetN:          rd_data = 32'(det_n_q);
-      RegStreamShare:   rd_data = 32'(stream_share_q);
-      RegTrainedMin:    rd_data = '0;
-      RegAmInterval:    rd_data = 32'(am_interval_q);
-      RegPatternWords:  rd_data = {8'd0, pattern_err_max_q, pattern_words_q};
-      RegCrcThresh:     rd_data = {8'd0, crc_thresh_q, crc_window_q};
-      RegMarkerThresh:  rd_data = 32'(marker_thresh_q);
-      RegTrainTimeout:  rd_data = 32'(train_timeout_q);
-      RegBackoff:       rd_data = 32'(backoff_q);
-      RegColdAfter:     rd_data = 32'(cold_after_q);
-      RegReplayTimeout: rd_data = {8'd0, replay_limit_q, replay_timeout_q};
-      RegNakTimer:      rd_data = 32'(nak_timer_q);
-      RegWeight0:       rd_data = 32'(weight_q[7:0]);
-      RegWeight1:       rd_data = 32'(weight_q[8]);
-      RegPool:          rd_data = pool_word;
-      RegPoolActive:    rd_data = pool_active_word;
-      RegDataUsed:      rd_data = 32'(rxbuf_data_used_i);
-      RegCntCrc:        rd_data = cnt_q[CntCrc];
-      RegCntRetrain:    rd_data = cnt_q[CntRetrain];
-      RegCntTrainFail:  rd_data = cnt_q[CntTrainFail];
-      RegCntNak:        rd_data = replay_cnt_q[RcNak];
-      RegCntReplay:     rd_data = replay_cnt_q[RcReplay];
-      RegCntTimeout:    rd_data = replay_cnt_q[RcTimeout];
+      RegCtrl:             rd_data = ctrl_q;
+      RegStatus:           rd_data = status_word;
+      RegLaneTx:           rd_data = 32'(status_i.tx_lanes);
+      RegLaneRx:           rd_data = 32'(status_i.rx_lanes);
+      RegRtt:              rd_data = {status_i.one_way, status_i.rtt};
+      RegErrStatus:        rd_data = err_q;
+      RegIntStatus:        rd_data = int_q;
+      RegIntEnable:        rd_data = int_en_q;
+      RegDetN:             rd_data = 32'(det_n_q);
+      RegStreamShare:      rd_data = 32'(stream_share_q);
+      RegTrainedMin:       rd_data = '0;
+      RegAmInterval:       rd_data = 32'(am_interval_q);
+      RegPatternWords:     rd_data = {8'd0, pattern_err_max_q, pattern_words_q};
+      RegCrcThresh:        rd_data = {8'd0, crc_thresh_q, crc_window_q};
+      RegMarkerThresh:     rd_data = 32'(marker_thresh_q);
+      RegTrainTimeout:     rd_data = 32'(train_timeout_q);
+      RegBackoff:          rd_data = 32'(backoff_q);
+      RegColdAfter:        rd_data = 32'(cold_after_q);
+      RegReplayTimeout:    rd_data = {8'd0, replay_limit_q, replay_timeout_q};
+      RegNakTimer:         rd_data = 32'(nak_timer_q);
+      RegWeight0:          rd_data = 32'(weight_q[7:0]);
+      RegWeight1:          rd_data = 32'(weight_q[8]);
+      RegPool:             rd_data = pool_word;
+      RegPoolActive:       rd_data = pool_active_word;
+      RegDataUsed:         rd_data = 32'(rxbuf_data_used_i);
+      RegCntCrc:           rd_data = cnt_q[CntCrc];
+      RegCntRetrain:       rd_data = cnt_q[CntRetrain];
+      RegCntTrainFail:     rd_data = cnt_q[CntTrainFail];
+      RegCntNak:           rd_data = replay_cnt_q[RcNak];
+      RegCntReplay:        rd_data = replay_cnt_q[RcReplay];
+      RegCntTimeout:       rd_data = replay_cnt_q[RcTimeout];
       RegCntReplayRetrain: rd_data = replay_cnt_q[RcRetrain];
-      RegCntLate:       rd_data = '0;
-      RegCntDropped:    rd_data = cnt_q[CntDropped];
-      RegCntAborted:    rd_data = cnt_q[CntAborted];
-      RegCntCohLost:    rd_data = cnt_q[CntCohLost];
-      RegCntSbDrop:     rd_data = cnt_q[CntSbDrop];
-      RegCntAxiSlverr:  rd_data = cnt_q[CntAxiSlverr];
-      RegCntAxiWfill:   rd_data = cnt_q[CntAxiWfill];
-      RegCntRespDrop:   rd_data = cnt_q[CntRespDrop];
-      RegTimeLo:        rd_data = time_i[31:0];
-      RegTimeHi:        rd_data = time_hi_q;
-      RegMboxTxLo:      rd_data = mbox_tx_lo_q;
-      RegMboxTxHi:      rd_data = 32'(mbox_tx_hi_q);
-      RegMboxRxLo:      rd_data = mbox_rx_q[31:0];
-      RegMboxRxHi:      rd_data = 32'(mbox_rx_q[51:32]);
-      RegMboxStatus:    rd_data = mbox_word;
-      RegId:            rd_data = IdValue;
+      RegCntLate:          rd_data = '0;
+      RegCntDropped:       rd_data = cnt_q[CntDropped];
+      RegCntAborted:       rd_data = cnt_q[CntAborted];
+      RegCntCohLost:       rd_data = cnt_q[CntCohLost];
+      RegCntSbDrop:        rd_data = cnt_q[CntSbDrop];
+      RegCntAxiSlverr:     rd_data = cnt_q[CntAxiSlverr];
+      RegCntAxiWfill:      rd_data = cnt_q[CntAxiWfill];
+      RegCntRespDrop:      rd_data = cnt_q[CntRespDrop];
+      RegTimeLo:           rd_data = time_i[31:0];
+      RegTimeHi:           rd_data = time_hi_q;
+      RegMboxTxLo:         rd_data = mbox_tx_lo_q;
+      RegMboxTxHi:         rd_data = 32'(mbox_tx_hi_q);
+      RegMboxRxLo:         rd_data = mbox_rx_q[31:0];
+      RegMboxRxHi:         rd_data = 32'(mbox_rx_q[51:32]);
+      RegMboxStatus:       rd_data = mbox_word;
+      RegId:               rd_data = IdValue;
       default: begin
         if (paddr_i >= RegCredit0 && paddr_i <= RegCredit0 + 12'(16 * NumClasses - 4)
             && paddr_i[1:0] == 2'b00) begin
@@ -557,7 +557,11 @@ module ag_regs
   endfunction
 
   localparam credit_adv_t DefAdv = '{
-      head: '{reserved: '{default: DefReserved}, cap: '{default: DefHeadCap}, pool: DefHeadPool},
+      head: '{
+          reserved: '{default: DefReserved},
+          cap: '{default: DefHeadCap},
+          pool: DefHeadPool
+      },
       data: '{
           reserved: data_classes_only(DefReserved),
           cap: data_classes_only(DefDataCap),
@@ -661,9 +665,15 @@ module ag_regs
   end
 
   // REPLAY COUNTERS
-  assign replay_event = {replay_retrain_i, replay_cnt_timeout_i, replay_cnt_replay_i, replay_cnt_nak_i};
-  assign replay_clear = {wr_en && paddr_i == RegCntReplayRetrain, wr_en && paddr_i == RegCntTimeout,
-                         wr_en && paddr_i == RegCntReplay, wr_en && paddr_i == RegCntNak};
+  assign replay_event = {
+    replay_retrain_i, replay_cnt_timeout_i, replay_cnt_replay_i, replay_cnt_nak_i
+  };
+  assign replay_clear = {
+    wr_en && paddr_i == RegCntReplayRetrain,
+    wr_en && paddr_i == RegCntTimeout,
+    wr_en && paddr_i == RegCntReplay,
+    wr_en && paddr_i == RegCntNak
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

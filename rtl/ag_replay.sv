@@ -16,20 +16,20 @@ module ag_replay
     input logic [    15:0] nak_timer_i,
 
     // SEND PATH
-    output logic [ SeqW-1:0] tx_next_seq_o,
-    output logic [ SeqW-1:0] tx_idle_seq_o,
-    output logic             tx_new_ok_o,
-    input  logic             tx_new_take_i,
-    input  logic [      1:0] tx_new_stream_i,
-    input  logic [      3:0] tx_new_coh_i,
-    input  logic             store_valid_i,
-    input  logic [      1:0] store_beat_i,
-    input  logic [BeatW-1:0] store_data_i,
-    output logic             replay_valid_o,
-    output logic [FlitW-1:0] replay_flit_o,
-    input  logic             replay_take_i,
-    output ack_kind_e        ack_kind_o,
-    output logic [ SeqW-1:0] ack_seq_o,
+    output logic      [ SeqW-1:0] tx_next_seq_o,
+    output logic      [ SeqW-1:0] tx_idle_seq_o,
+    output logic                  tx_new_ok_o,
+    input  logic                  tx_new_take_i,
+    input  logic      [      1:0] tx_new_stream_i,
+    input  logic      [      3:0] tx_new_coh_i,
+    input  logic                  store_valid_i,
+    input  logic      [      1:0] store_beat_i,
+    input  logic      [BeatW-1:0] store_data_i,
+    output logic                  replay_valid_o,
+    output logic      [FlitW-1:0] replay_flit_o,
+    input  logic                  replay_take_i,
+    output ack_kind_e             ack_kind_o,
+    output logic      [ SeqW-1:0] ack_seq_o,
 
     // DEFRAMER
     output logic      [SeqW-1:0] rx_expected_seq_o,
@@ -178,19 +178,19 @@ module ag_replay
   end
 
   // Stale sequences (1 to 32 behind O) and those outside the window fail the window test and change nothing.
-  assign k_dist      = k_seq - oldest_q;
+  assign k_dist = k_seq - oldest_q;
   assign k_in_window = k_valid && (k_dist <= span) && !cold_start_i;
-  assign retire      = k_in_window && (k_dist != '0);
+  assign retire = k_in_window && (k_dist != '0);
   assign restart     = k_in_window && k_restart_req && (k_seq != next_q) &&
                        !(k_guarded && (guard_q != '0) && (from_q == k_seq));
 
   // SEND POINTER
   // One writer: a restart, else an ack that passes the next flit to send, else the take increment.
-  assign replaying  = (send_q != next_q);
-  assign take       = replay_take_i || tx_new_take_i;
-  assign send_base  = send_q + SeqW'(take);
+  assign replaying = (send_q != next_q);
+  assign take = replay_take_i || tx_new_take_i;
+  assign send_base = send_q + SeqW'(take);
   assign ack_beyond = retire && (k_dist > SeqW'(send_base - oldest_q));
-  assign jump       = restart || ack_beyond;
+  assign jump = restart || ack_beyond;
   assign over_limit = restart && (replay_limit_i != '0) && (restarts_q >= replay_limit_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,11 +390,11 @@ module ag_replay
   end
 
   assign drop_stream_o = drop_stream_q;
-  assign drop_coh_o    = drop_coh_q;
+  assign drop_coh_o = drop_coh_q;
 
   // New flits also wait while the link-up ack is on its way to K, so that the first payload flit after a warm
   // link-up is the one the peer expects.
-  assign tx_new_ok_o   = !replaying && (span < SeqW'(Window)) && !walk_q && !link_event && !ev_link_q;
+  assign tx_new_ok_o = !replaying && (span < SeqW'(Window)) && !walk_q && !link_event && !ev_link_q;
 
   // ASSERTIONS
   `AG_ASSERT(WindowBound, span <= SeqW'(Window))
@@ -414,9 +414,11 @@ module ag_replay
   `AG_COVER(WindowFull, span == SeqW'(Window))
   `AG_COVER(RestartWhileStoring, restart && store_valid_i)
   `AG_COVER(AckPassesSend, ack_beyond && !restart)
-  `AG_COVER(GuardedNak, k_in_window && k_guarded && k_restart_req && (guard_q != '0) && (from_q == k_seq))
+  `AG_COVER(GuardedNak,
+            k_in_window && k_guarded && k_restart_req && (guard_q != '0) && (from_q == k_seq))
   `AG_COVER(StaleAck, k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) < SeqW'(Window)))
-  `AG_COVER(AckOutsideWindow, k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) >= SeqW'(Window)))
+  `AG_COVER(AckOutsideWindow,
+            k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) >= SeqW'(Window)))
   `AG_COVER(HeaderDropped, ev_hdr_q && (ev_link_q || ev_nak_q || expire_q))
   `AG_COVER(TimeoutRestart, restart && k_timeout)
   `AG_COVER(DropWalk, walk_q)

@@ -11,7 +11,7 @@ module ag_replay_rx
     // HEADERS THAT PASSED EVERY CHECK
     input logic      hdr_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input flit_hdr_t hdr_i,  // ack and credit fields are read by the transmit side
+    input flit_hdr_t hdr_i,        // ack and credit fields are read by the transmit side
     // verilator lint_on UNUSEDSIGNAL
 
     // RESULTS
@@ -111,8 +111,9 @@ module ag_replay_rx
   `AG_ASSERT(RequestWhileNaking, nak_req_o |-> naking_q)
   `AG_ASSERT(NoRequestAndCancel, !(nak_req_o && nak_cancel_o))
   `AG_ASSERT(ExpectedMovesOnAccept, !$stable(expected_q) |-> $past(accept) || $past(cold_start_i))
-  `AG_COVER(HeaderOutsideWindow,
-            hdr_valid_i && (ahead > SeqW'(Window)) && (SeqW'(expected_q - hdr_i.seq) > SeqW'(Window)))
+  `AG_COVER(
+      HeaderOutsideWindow,
+      hdr_valid_i && (ahead > SeqW'(Window)) && (SeqW'(expected_q - hdr_i.seq) > SeqW'(Window)))
   `AG_ASSERT_KNOWN(RequestKnown, {nak_req_o, nak_cancel_o})
   `AG_COVER(NakTimerResend, expiry && !leave && !accept)
   `AG_COVER(CancelSent, nak_cancel_o)
