@@ -106,7 +106,7 @@ delayed lane, with the other lanes' skew on top.
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint (design before the store split, replay and AXI bridge) | `make synth` |
 | Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | CI_MEASURED | `bash .ci/run` |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 16.0 minutes for the whole `bash .ci/run` on an idle machine, package installs included (missed, see known issues) | `bash .ci/run` |
 
 `make test-top` runs 61 tests: 59 pass and the 2 listed below fail. `make test-unit` runs 33 tests, which all
 pass.
@@ -171,4 +171,4 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Three planted faults of ag_replay and the AXI bridge survive, so their rows stay out of `make mutants-ci` | M23 and M28 change a reset value and M25 a default assignment. Each looks equivalent when read, but none is proved, and the two waivers are taken. `dv/mutants/draw.sh` skips lines that name the reset but not the lines inside a reset branch, which is how M23 and M28 were drawn. |
 | Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
-| CI_ISSUE |
+| `bash .ci/run` takes 16.0 minutes on 8 cores, against at most 15 for `make ci` and an aim of 10 | Lint, elaboration and the three unit benches take about 7 minutes, the top-level build and its 61 tests about 2, and the planted faults about 7, half of that the fault-free build that primes the compiler cache. An earlier tree with fewer tests took 12.8 minutes. The run used 53 minutes of processor time, so a two-core machine needs at least 27 minutes; that has not been measured. |
