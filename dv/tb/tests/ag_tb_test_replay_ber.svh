@@ -1,3 +1,9 @@
+// the same bit error rate on every lane in both directions
+task automatic lane_errors(input int unsigned ppm);
+  for (int d = 0; d < NumDirs; d++)
+    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = ppm;
+endtask
+
 // Random bit errors on every lane while stream and coherence traffic runs both ways. Replay must deliver every
 // transfer once and in order, and a die must replay whenever its peer dropped a flit.
 task automatic test_replay_ber(input width_e max_width);
@@ -11,11 +17,9 @@ task automatic test_replay_ber(input width_e max_width);
   traffic(1, 1, 80, 70, 50, 0);
   repeat (500) @(posedge clk);
   // a few hundred corrupted flits in each direction
-  for (int d = 0; d < NumDirs; d++)
-    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = ppm;
+  lane_errors(ppm);
   repeat (12000) @(posedge clk);
-  for (int d = 0; d < NumDirs; d++)
-    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = 0;
+  lane_errors(0);
   repeat (2000) @(posedge clk);
   drain(20000);
   for (int d = 0; d < NumDies; d++) begin
@@ -48,11 +52,9 @@ task automatic test_replay_axi();
   traffic(1, 1, 60, 70, 50, 0);
   axi_enable(1, 1);
   repeat (500) @(posedge clk);
-  for (int d = 0; d < NumDirs; d++)
-    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = 50;
+  lane_errors(50);
   repeat (10000) @(posedge clk);
-  for (int d = 0; d < NumDirs; d++)
-    for (int p = 0; p < NumLanes; p++) u_phy.error_ppm[d][p] = 0;
+  lane_errors(0);
   axi_drain(40000);
   drain(20000);
   for (int d = 0; d < NumDies; d++) begin
