@@ -309,7 +309,7 @@ Message layouts are given as bit ranges of the message, bit 0 being bit 0 of mes
      - 23:16 tag, 95:32 launch stamp, 127:96 arrival stamp of the ping minus its launch stamp
    * - 3 sync, 4 sync acknowledge
      - control flits
-     - deterministic latency and time (not yet built)
+     - 23:16 tag, 95:32 launch stamp (see Deterministic latency and time)
 
 The launch stamp of a control message is the sender's time counter in the cycle in which the flit's first word
 is on ``lane_tx_o``. The sender writes it into the message before the CRCs are computed, so it predicts the
@@ -1224,23 +1224,105 @@ link-up, and a request presented in the first cycle after reset waits. The first
 which has no effect on the bridge since nothing is tracked. A reset of the far die is seen here as a lost link
 and a cold link-up, with the outcome above on both ports.
 
-Deterministic latency and time (not yet built)
-----------------------------------------------
+Deterministic latency and time
+------------------------------
 
-In deterministic mode a stream beat accepted on one die appears on the far die's ``m_axis`` exactly N cycles
-later, N being a register of the sending die from 24 to 64. One die is time master. After every link-up the
-master sends a sync control flit carrying its launch stamp ``t1``, and the slave steps its counter by
-``t1 + D`` minus its own arrival stamp and answers with a sync acknowledge. The rules below settle cases found
-in review and bind the design.
+Time counter
+~~~~~~~~~~~~
 
-* A sync flit is stamped and launched by the same rules as a ping or echo flit.
-* When a sync arrives while the slave's stream acceptance is open, the slave closes acceptance, lets the
-  accepted beats leave, sends the acknowledge as a control flit and opens acceptance again. A lost acknowledge
-  is thus answered on the master's retry.
-* The guaranteed stream share is one or two beats per flit. A write of three or more is refused with an error
-  status and the old value kept, so at least five slots of every flit remain for the other classes.
-* A request for N outside that range or below the trained minimum is refused with an error status and the
-  old value kept.
+``time_o`` counts ``clk_i`` cycles. It is zero in reset and one higher in every cycle after the internal reset
+is released, except when a slave steps it after a sync. A step adds the die's computed offset once, so from
+that cycle on the counter reads its old count plus the offset. Every compare of a due time uses bits 31:0 of
+``time_o``.
+
+One die is time master (``CTRL.time_master``). Exactly one of the two dies must be set as master for time sync
+to run. A die that is not master is the slave. The master sends a sync after every rise of ``STATUS.up`` and
+when ``CTRL.sync`` is written with 1 while it is up. ``CTRL.sync`` has no effect on a slave or while the link
+is not up.
+
+Sync
+~~~~
+
+Sync and its acknowledge are control flits, stamped and launched by the same rules as a ping or echo flit.
+
+.. list-table:: Sync link messages
+   :header-rows: 1
+
+   * - Operation
+     - Fields
+   * - 3 sync
+     - 23:16 tag, 95:32 launch stamp ``t1``
+   * - 4 sync acknowledge
+     - 23:16 tag of the sync answered, 95:32 launch stamp of the acknowledge
+
+The master numbers its syncs with an 8-bit tag. It waits for the acknowledge of its latest tag and sends a new
+sync with the next tag when none has arrived 1,024 cycles after the sync was launched. An acknowledge with
+another tag is ignored. A corrupted sync or acknowledge flit fails its CRC, is dropped like any bad flit
+(counted in ``CNT_CRC`` and naked) and changes no counter, so the master's retry repeats the exchange.
+
+A slave takes a sync that arrives in the link-up or up state. With ``t2`` the arrival stamp of the sync and
+``D`` its own ``RTT.one_way``, it steps its counter by ``t1 + D - t2`` (64 bits, two's complement) and
+answers with a sync acknowledge carrying the same tag. It answers every sync it takes, so a lost acknowledge
+is repaired by the master's retry, whose step is zero. A master ignores a received sync, and a slave ignores a
+received acknowledge.
+
+``STATUS.synced`` is set on the master when the acknowledge of its latest sync arrives, and on the slave when
+the launch of its acknowledge starts. It is cleared on both dies when ``STATUS.up`` falls, and on the master
+when a sync requested by ``CTRL.sync`` is sent. With equal delays in both directions the two counters then
+read the same value in the same cycle. An asymmetry of the delays leaves an error of half of it.
+
+Deterministic mode
+~~~~~~~~~~~~~~~~~~
+
+Deterministic mode (``CTRL.det_mode``), the latency ``DET_N`` and the stream share ``STREAM_SHARE`` are
+registers of the sending die and apply to its own ``s_axis`` beats. A beat accepted while ``det_mode`` is 1
+carries the deterministic flag and the due time, bits 31:0 of ``time_o`` in its acceptance cycle plus
+``DET_N``. A beat accepted while ``det_mode`` is 0 carries flag and due time zero. A change of mode applies
+from the next beat accepted.
+
+The receiving die presents a flagged beat on ``m_axis`` first in the cycle in which bits 31:0 of its own
+``time_o`` equal the due time. With both counters synchronized, ``m_axis_tvalid_o`` therefore rises for the
+beat exactly ``DET_N`` cycles after the cycle in which the beat was accepted on the far die. Unflagged beats
+are delivered as in reliable mode. Order is kept across flagged and unflagged beats. The sink must hold
+``m_axis_tready_i`` high while flagged beats arrive. A flagged beat that the receiver cannot present by its
+due cycle, for instance because it was resent after a replay or waited behind a beat held by the sink, is
+presented as soon as it can be and counted in ``CNT_LATE``. A flagged beat is late when its due time, read as
+a signed 32-bit difference from bits 31:0 of ``time_o``, has passed in the cycle in which it could first be
+presented.
+
+Acceptance
+~~~~~~~~~~
+
+In deterministic mode ``s_axis_tready_o`` follows the reliable-mode rule of the stream port and, besides, is
+high only while deterministic acceptance is open (``STATUS.det_open``). Acceptance is open when the die is in
+deterministic mode, ``STATUS.synced`` is set and none of these closures holds:
+
+* After an accepted write lowers ``DET_N``, acceptance stays closed for the old value minus the new value
+  cycles, so that beats keep their order and their latency. A write that raises it takes effect at once.
+* Before the die sends a sync or a sync acknowledge, acceptance closes until every beat accepted so far has
+  launched, and reopens after the control flit has launched. The die sends no other control flit while up.
+* A retrain requested by ``CTRL.retrain`` closes acceptance and starts only when every beat accepted so far is
+  due (``DET_N`` cycles after the request). A retrain started by errors or by the peer is not delayed.
+* While ``DET_N`` is below ``TRAINED_MIN`` acceptance stays closed, until a write of ``DET_N`` is accepted.
+
+While acceptance is open, the die accepts at most ``STREAM_SHARE`` beats per flit time (4, 8 or 16 cycles at
+x16, x8 and x4). Each flit it sends while in deterministic mode keeps five slots per share beat for the
+stream. The other classes share the rest of the flit by the weighted arbiter, so at least five slots of every
+flit remain for them. Credit link messages never take a slot kept for the stream.
+
+Trained minimum
+~~~~~~~~~~~~~~~
+
+``TRAINED_MIN`` is the least ``DET_N`` for which every flagged beat from this die reaches the far ``m_axis``
+by its due time, for any traffic in either direction and any marker position, as long as the link has no
+errors. It is computed from the width and ``RTT.one_way`` at every link-up and is zero until the first link-up.
+The formula is given in the microarchitecture document. Note that ``TRAINED_MIN`` can exceed 64, in which case
+no ``DET_N`` is accepted at that width and delay.
+
+A write of ``DET_N`` is accepted when the value lies in 24 to 64 and is not below ``TRAINED_MIN``. Otherwise
+the old value is kept and ``ERR_STATUS.det_refused`` is set. A write of ``STREAM_SHARE`` is accepted for 1 and
+2. A write of 0 or 3 keeps the old value and sets ``ERR_STATUS.det_refused``. When a link-up gives a
+``TRAINED_MIN`` above ``DET_N``, ``ERR_STATUS.det_min`` is set, whatever the mode.
 
 Registers
 ---------
@@ -1264,9 +1346,6 @@ Access types:
 * RC: error counter. It saturates at all ones, and any write to it clears it whatever the strobes. An event in
   the cycle of the clear is counted after the clear.
 
-Registers and fields that belong to later work (deterministic latency and time) are marked as such.
-They hold their values but have no effect in this release, their status fields read zero, and their counters
-read zero and ignore writes.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1310,21 +1389,21 @@ Control and status
      - det_mode
      - RW
      - 0
-     - Deterministic latency mode. Later work.
+     - Deterministic latency mode for this die's stream beats.
    * -
      -
      - 5
      - time_master
      - RW
      - 0
-     - This die is time master. Later work.
+     - This die is time master.
    * -
      -
      - 6
      - sync
      - W1S
      - 0
-     - Writing 1 requests a time sync from the time master. Later work.
+     - Writing 1 on the time master while up sends a sync.
    * -
      -
      - 8
@@ -1410,7 +1489,14 @@ Control and status
      - synced
      - RO
      - 0
-     - The time counter has been synchronized since the last link-up. Later work, reads zero.
+     - The time counter has been synchronized since the last link-up.
+   * -
+     -
+     - 13
+     - det_open
+     - RO
+     - 0
+     - Deterministic stream acceptance is open.
    * -
      -
      - 24:16
@@ -1454,8 +1540,8 @@ Control and status
      - 0x41470100
      - Block identification.
 
-Deterministic latency (later work)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Deterministic latency
+~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1474,21 +1560,21 @@ Deterministic latency (later work)
      -
      - RW
      - 64
-     - Deterministic latency N. Later work, and the range check with it.
+     - Deterministic latency N in cycles. A refused write keeps the old value.
    * - 0x024
      - STREAM_SHARE
      - 1:0
      -
      - RW
      - 2
-     - Stream beats per flit in deterministic mode. Later work, and the refusal of 3 with it.
+     - Stream beats per flit in deterministic mode, 1 or 2. A refused write keeps the old value.
    * - 0x028
      - TRAINED_MIN
      - 31:0
      -
      - RO
      - 0
-     - Trained minimum N. Later work, reads zero.
+     - Trained minimum N, zero until the first link-up.
 
 Training and lane parameters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1746,7 +1832,7 @@ counter that several events reach in one cycle adds them all.
    * - 0x118
      - CNT_LATE
      - 31:0
-     - Late deterministic beats. Later work, reads zero and ignores writes.
+     - Flagged stream beats presented after their due time.
    * - 0x11C
      - CNT_DROPPED
      - 31:0
@@ -1861,14 +1947,14 @@ and follows the event by two cycles.
      - det_refused
      - W1C
      - 0
-     - A write of ``DET_N`` or ``STREAM_SHARE`` was refused. Later work.
+     - A write of ``DET_N`` or ``STREAM_SHARE`` was refused.
    * -
      -
      - 8
      - det_min
      - W1C
      - 0
-     - A training raised the trained minimum above ``DET_N``. Later work.
+     - A link-up gave a trained minimum above ``DET_N``.
    * - 0x018
      - INT_STATUS
      - 0

@@ -427,6 +427,30 @@ package ag_pkg;
     logic                retrain;     // pulse per retrain started from up
   } train_status_t;
 
+  // DETERMINISTIC LATENCY AND TIME
+  localparam int unsigned DetNW = 7;
+  localparam logic [DetNW-1:0] DetNMin = 7'd24;
+  localparam logic [DetNW-1:0] DetNMax = 7'd64;
+  localparam int unsigned TrainedMinW = 8;  // saturates at 255
+  localparam int unsigned SyncRetry = 1024;  // cycles from a sync launch to its retry
+  localparam int unsigned ShareW = 2;
+
+  // register settings seen by ag_time and the stream units
+  typedef struct packed {
+    logic              det_mode;
+    logic              time_master;
+    logic              sync_req;     // one-cycle pulse
+    logic [DetNW-1:0]  n;            // accepted DET_N
+    logic              n_lower;      // one-cycle pulse, an accepted write lowered n
+    logic [DetNW-1:0]  n_drop;       // old minus new, valid with n_lower
+    logic [ShareW-1:0] share;        // accepted STREAM_SHARE, 1 or 2
+  } det_cfg_t;
+
+  typedef struct packed {
+    logic synced;
+    logic det_open;
+  } det_status_t;
+
   // FIXED PIPELINE DEPTHS
   // a beat accepted with its start-of-flit flag leaves its first word on the lanes this many cycles later
   localparam int unsigned LaneTxLat = 2;
