@@ -922,7 +922,8 @@ they are sent. A restart during a replay starts the replay again from its own se
 next flit to send moves the replay on to the ack. These events restart transmission:
 
 * A nak word or a header nak, unless it names the sequence of the last restart and arrives within two flit
-  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges.
+  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges. A header that
+  arrives while the die's own up flag is clear also only acknowledges.
 * The replay timeout. When flits are unacked and ``O`` has not moved for ``REPLAY_TIMEOUT.timeout`` cycles in
   which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
   change of ``O`` and at every restart.

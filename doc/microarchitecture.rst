@@ -527,6 +527,10 @@ Ports
      - 1, 32
      - header of a received flit that passed every check, carried the up flag and arrived with the own up
        flag set
+   * - ``rx_ack_valid_i``
+     - in
+     - 1
+     - ``rx_hdr_i`` holds the header of a good flit with the up flag, whatever the own up flag
    * - ``rx_nak_valid_i``, ``rx_nak_seq_i``
      - in
      - 1, 8
@@ -558,6 +562,11 @@ Transmit side
 The state is N (``next_q``), O (``oldest_q``), the next flit to send (``send_q``, equal to N unless
 replaying), the sequence of the last restart with a guard timer, the replay timer and the restart count. Two
 32-entry flop tables hold the stream and coherence message counts of every stored flit.
+
+The ack fields of a header are used on ``rx_ack_valid_i``, so a die that has already dropped its up flag
+still takes the acks in the peer's last flits. At a peer reset the peer's first training message on the
+sideband can overtake those flits, and the acks must count until the cold link-up. A header nak restarts only
+with ``rx_hdr_valid_i``.
 
 Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
 in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with

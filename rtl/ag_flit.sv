@@ -212,6 +212,7 @@ module ag_flit
       .ack_seq_o          (ack_seq),
       .rx_expected_seq_o  (expected_seq),
       .rx_hdr_valid_i     (rx_hdr_valid),
+      .rx_ack_valid_i     (rx_up_flag_o),
       .rx_hdr_i           (rx_hdr),
       .rx_nak_valid_i     (rx_nak_valid_i),
       .rx_nak_seq_i       (rx_nak_seq_i),

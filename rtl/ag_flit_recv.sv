@@ -498,7 +498,8 @@ module ag_flit_recv
         credit_class_q <= meta_credit_class_q;
         credit_count_q <= meta_credit_count_q;
       end
-      if (taken) begin
+      // the transmit side reads the ack fields of every good flit with the up flag, taken or not
+      if (verdict && good && meta_up_q) begin
         hdr_q <= meta_hdr_q;
       end
     end

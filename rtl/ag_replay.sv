@@ -34,6 +34,7 @@ module ag_replay
     // DEFRAMER
     output logic      [SeqW-1:0] rx_expected_seq_o,
     input  logic                 rx_hdr_valid_i,
+    input  logic                 rx_ack_valid_i,  // any good flit with the up flag
     input  flit_hdr_t            rx_hdr_i,
 
     // LANES
@@ -123,6 +124,8 @@ module ag_replay
 
   // IN STAGE
   // The peer's expected sequence from its link-up message acts as an ack and a restart when the up flag rises.
+  // Headers of good flits count as acks even after the own up flag has dropped, because the peer's training
+  // message can overtake its last flits on the lanes. Only a header taken with the up flag set can restart.
   assign link_event = up_flag_i && !up_flag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,8 +144,8 @@ module ag_replay
       ev_link_seq_q <= peer_expected_seq_i;
       ev_nak_q      <= rx_nak_valid_i && up_flag_i && !cold_start_i;
       ev_nak_seq_q  <= rx_nak_seq_i;
-      ev_hdr_q      <= rx_hdr_valid_i && (rx_hdr_i.ack_kind != ACK_NONE) && !cold_start_i;
-      ev_hdr_nak_q  <= (rx_hdr_i.ack_kind == ACK_NAK);
+      ev_hdr_q      <= rx_ack_valid_i && (rx_hdr_i.ack_kind != ACK_NONE) && !cold_start_i;
+      ev_hdr_nak_q  <= rx_hdr_valid_i && (rx_hdr_i.ack_kind == ACK_NAK);
       ev_hdr_seq_q  <= rx_hdr_i.ack_seq;
     end
   end

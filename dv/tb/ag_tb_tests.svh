@@ -14,6 +14,7 @@ bit verbose;
 bit keep_going;
 bit poll_en;
 bit poll_hold[NumDies];
+bit poll_reading[NumDies];                    // a status read has passed its hold check
 logic [31:0] status_value[NumDies];
 bit status_fresh[NumDies];
 int unsigned ups_seen[NumDies];
@@ -84,7 +85,9 @@ class ag_tb_tests;
     forever begin
       for (int unsigned die = 0; die < NumDies; die++) begin
         if (poll_en && !poll_hold[die] && rst_n[die]) begin
+          poll_reading[die] = 1;
           reg_read(die, RegStatus, value);
+          poll_reading[die] = 0;
           if (!poll_hold[die] && rst_n[die]) begin
             if (verbose && value[7:0] != status_value[die][7:0])
               $display("cycle %0d: die %s status %08h state %0d", cycle, die_name(die), value, status_state(value[StatusStateLsb+:4]));
@@ -157,8 +160,10 @@ class ag_tb_tests;
   endtask
 
   task automatic reset_die(input int unsigned die, input int unsigned cycles);
+    // A status read that passed its hold check in this time step has not yet claimed the bus, and it must not
+    // run into the reset, where it would delay the first access after the release.
     poll_hold[die] = 1;
-    while (apb_busy(die)) @(posedge clk);
+    while (apb_busy(die) || poll_reading[die]) @(posedge clk);
     @(posedge clk);
     rst_n[die] <= 1'b0;
     @(negedge clk);

@@ -77,6 +77,7 @@ module ag_replay_tb;
     .ack_seq_o          (ack_seq_o),
     .rx_expected_seq_o  (rx_expected_seq_o),
     .rx_hdr_valid_i     (rx_hdr_valid_i),
+    .rx_ack_valid_i     (rx_hdr_valid_i),
     .rx_hdr_i           (rx_hdr_i),
     .rx_nak_valid_i     (rx_nak_valid_i),
     .rx_nak_seq_i       (rx_nak_seq_i),
