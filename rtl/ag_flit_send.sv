@@ -41,6 +41,7 @@ module ag_flit_send
     input  logic      ctrl_tx_valid_i,
     input  ctrl_msg_t ctrl_tx_i,
     output logic      ctrl_tx_ready_o,
+    output logic      ctrl_tx_launch_o, // first word of a control flit on the lanes
 
     // LANES
     output logic [BeatW-1:0] tx_beat_o,
@@ -495,7 +496,8 @@ module ag_flit_send
   end
 
   assign ctrl_tx_ready_o = ctrl_ready_q;
-  assign tx_nak_hold_o   = hold_q;
+  assign ctrl_tx_launch_o = ctrl_launch;
+  assign tx_nak_hold_o = hold_q;
 
   // ASSERTIONS
   `AG_ASSERT(BeatWhenReady, flit_en_i && tx_beat_ready_i |-> tx_beat_valid_o)

@@ -12,6 +12,9 @@ rtl/ag_coh_class.sv
 rtl/ag_proto.sv
 rtl/ag_sideband.sv
 rtl/ag_regs.sv
+rtl/ag_time_count.sv
+rtl/ag_time_sync.sv
+rtl/ag_time.sv
 rtl/ag_scrambler.sv
 rtl/ag_lane_tx.sv
 rtl/ag_lane_rx.sv

@@ -181,135 +181,127 @@ module ag_top
       .rst_no(rst_n)
   );
 
-  // CYCLE COUNTER
-  // The carry into the upper half is registered one count early, so the 64-bit increment is
-  // two 32-bit stages and the value stays exact every cycle.
-  logic [31:0] time_lo_q;
-  logic [31:0] time_hi_q;
-  logic        time_carry_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      time_lo_q    <= '0;
-      time_hi_q    <= '0;
-      time_carry_q <= 1'b0;
-    end else begin
-      time_lo_q    <= time_lo_q + 1'b1;
-      time_hi_q    <= time_hi_q + 32'(time_carry_q);
-      time_carry_q <= time_lo_q == 32'hFFFF_FFFE;
-    end
-  end
-
-  assign time_o = {time_hi_q, time_lo_q};
-
   // REGISTERS TO UNITS
-  train_cfg_t                                      cfg;
-  credit_adv_t                                     local_adv;
-  logic             [NumClasses-1:0][         3:0] weight;
-  logic                                            axi_en;
-  logic                                            stream_en;
-  logic                                            coh_en;
+  train_cfg_t                                       cfg;
+  credit_adv_t                                      local_adv;
+  logic             [ NumClasses-1:0][         3:0] weight;
+  logic                                             axi_en;
+  logic                                             stream_en;
+  logic                                             coh_en;
+
+  // TIME AND DETERMINISTIC LATENCY
+  det_cfg_t                                         det_cfg;
+  det_status_t                                      det_status;
+  train_cfg_t                                       train_cfg;
+  logic                                             time_retrain_req;
+  logic             [            7:0]               tx_drain;
+  logic             [TrainedMinW-1:0]               trained_min;
+  logic                                             det_late;
+  logic                                             train_ctrl_valid;
+  ctrl_msg_t                                        train_ctrl;
+  logic                                             train_ctrl_ready;
+  logic                                             ctrl_tx_launch;
 
   // TRAINING
-  train_status_t                                   train_status;
-  logic                                            train_sb_tx_valid;
-  sb_msg_t                                         train_sb_tx;
-  logic                                            train_sb_tx_ready;
-  logic                                            train_sb_rx_valid;
-  sb_msg_t                                         train_sb_rx;
-  lane_mode_e                                      lane_mode;
-  width_e                                          width;
-  lane_map_t                                       tx_map;
-  lane_map_t                                       rx_map;
-  logic                                            rx_reverse;
-  logic                                            pattern_clear;
-  logic             [  NumLanes-1:0]               rx_pattern_good;
-  logic             [  NumLanes-1:0][LaneIdxW-1:0] rx_pattern_lane;
-  logic                                            rx_locked;
-  logic                                            rx_flit_mode;
-  logic             [  NumLanes-1:0]               rx_marker_err;
-  logic                                            flit_en;
-  logic                                            up_flag;
-  logic                                            link_up;
-  logic                                            cold_start;
-  credit_adv_t                                     peer_adv;
-  logic                                            ctrl_tx_valid;
-  ctrl_msg_t                                       ctrl_tx;
-  logic                                            ctrl_tx_ready;
-  logic                                            ctrl_rx_valid;
-  ctrl_msg_t                                       ctrl_rx;
-  logic             [    StampW-1:0]               ctrl_rx_stamp;
+  train_status_t                                    train_status;
+  logic                                             train_sb_tx_valid;
+  sb_msg_t                                          train_sb_tx;
+  logic                                             train_sb_tx_ready;
+  logic                                             train_sb_rx_valid;
+  sb_msg_t                                          train_sb_rx;
+  lane_mode_e                                       lane_mode;
+  width_e                                           width;
+  lane_map_t                                        tx_map;
+  lane_map_t                                        rx_map;
+  logic                                             rx_reverse;
+  logic                                             pattern_clear;
+  logic             [   NumLanes-1:0]               rx_pattern_good;
+  logic             [   NumLanes-1:0][LaneIdxW-1:0] rx_pattern_lane;
+  logic                                             rx_locked;
+  logic                                             rx_flit_mode;
+  logic             [   NumLanes-1:0]               rx_marker_err;
+  logic                                             flit_en;
+  logic                                             up_flag;
+  logic                                             link_up;
+  logic                                             cold_start;
+  credit_adv_t                                      peer_adv;
+  logic                                             ctrl_tx_valid;
+  ctrl_msg_t                                        ctrl_tx;
+  logic                                             ctrl_tx_ready;
+  logic                                             ctrl_rx_valid;
+  ctrl_msg_t                                        ctrl_rx;
+  logic             [     StampW-1:0]               ctrl_rx_stamp;
 
   // FLIT AND LANES
-  logic             [     BeatW-1:0]               tx_beat;
-  logic                                            tx_beat_valid;
-  logic                                            tx_beat_sof;
-  logic                                            tx_beat_ready;
-  logic                                            tx_marker_notice;
-  logic                                            tx_flit_launch;
-  logic                                            tx_nak_hold;
-  logic             [     BeatW-1:0]               rx_beat;
-  logic                                            rx_beat_valid;
-  logic                                            rx_beat_sof;
-  logic                                            rx_flit_arrive;
-  logic                                            rx_crc_err;
-  logic                                            rx_up_flag;
-  logic             [      SeqW-1:0]               rx_expected_seq;
+  logic             [      BeatW-1:0]               tx_beat;
+  logic                                             tx_beat_valid;
+  logic                                             tx_beat_sof;
+  logic                                             tx_beat_ready;
+  logic                                             tx_marker_notice;
+  logic                                             tx_flit_launch;
+  logic                                             tx_nak_hold;
+  logic             [      BeatW-1:0]               rx_beat;
+  logic                                             rx_beat_valid;
+  logic                                             rx_beat_sof;
+  logic                                             rx_flit_arrive;
+  logic                                             rx_crc_err;
+  logic                                             rx_up_flag;
+  logic             [       SeqW-1:0]               rx_expected_seq;
 
-  logic                                            tx_nak_sent;
-  logic                                            rx_nak_valid;
-  logic             [      SeqW-1:0]               rx_nak_seq;
-  logic             [      SeqW-1:0]               peer_expected_seq;
+  logic                                             tx_nak_sent;
+  logic                                             rx_nak_valid;
+  logic             [       SeqW-1:0]               rx_nak_seq;
+  logic             [       SeqW-1:0]               peer_expected_seq;
 
   // REPLAY
-  logic                                            tx_nak_req;
-  logic                                            tx_nak_cancel;
-  logic             [      SeqW-1:0]               tx_nak_seq;
-  logic             [          15:0]               replay_timeout;
-  logic             [           7:0]               replay_limit;
-  logic             [          15:0]               nak_timer;
-  logic                                            replay_retrain;
-  logic                                            replay_cnt_nak;
-  logic                                            replay_cnt_replay;
-  logic                                            replay_cnt_timeout;
-  logic             [           2:0]               replay_drop_stream;
-  logic             [           4:0]               replay_drop_coh;
+  logic                                             tx_nak_req;
+  logic                                             tx_nak_cancel;
+  logic             [       SeqW-1:0]               tx_nak_seq;
+  logic             [           15:0]               replay_timeout;
+  logic             [            7:0]               replay_limit;
+  logic             [           15:0]               nak_timer;
+  logic                                             replay_retrain;
+  logic                                             replay_cnt_nak;
+  logic                                             replay_cnt_replay;
+  logic                                             replay_cnt_timeout;
+  logic             [            2:0]               replay_drop_stream;
+  logic             [            4:0]               replay_drop_coh;
 
   // ARBITER
-  logic                                            pick_valid;
-  logic                                            pick_held;
-  msg_t                                            pick_msg;
-  logic                                            pick_ready;
-  logic             [           3:0]               pack_slots_free;
-  logic                                            hdr_credit_valid;
-  logic             [    ClassW-1:0]               hdr_credit_class;
-  logic             [   CreditW-1:0]               hdr_credit_count;
-  logic                                            hdr_credit_take;
-  logic                                            rx_msg_valid;
-  msg_t                                            rx_msg;
-  logic                                            rx_credit_valid;
-  logic             [    ClassW-1:0]               rx_credit_class;
-  logic             [   CreditW-1:0]               rx_credit_count;
-  logic                                            rx_link_valid;
-  link_credit_msg_t                                rx_link;
-  logic             [     RxBufAw:0]               rxbuf_used;
-  logic             [     RxBufAw:0]               rxbuf_data_used;
-  logic                                            rxbuf_overflow;
+  logic                                             pick_valid;
+  logic                                             pick_held;
+  msg_t                                             pick_msg;
+  logic                                             pick_ready;
+  logic             [            3:0]               pack_slots_free;
+  logic                                             hdr_credit_valid;
+  logic             [     ClassW-1:0]               hdr_credit_class;
+  logic             [    CreditW-1:0]               hdr_credit_count;
+  logic                                             hdr_credit_take;
+  logic                                             rx_msg_valid;
+  msg_t                                             rx_msg;
+  logic                                             rx_credit_valid;
+  logic             [     ClassW-1:0]               rx_credit_class;
+  logic             [    CreditW-1:0]               rx_credit_count;
+  logic                                             rx_link_valid;
+  link_credit_msg_t                                 rx_link;
+  logic             [      RxBufAw:0]               rxbuf_used;
+  logic             [      RxBufAw:0]               rxbuf_data_used;
+  logic                                             rxbuf_overflow;
 
   // PROTOCOL LAYER
-  logic             [NumClasses-1:0]               class_tx_valid;
-  msg_t             [NumClasses-1:0]               class_tx_msg;
-  logic             [NumClasses-1:0]               class_tx_ready;
-  logic             [NumClasses-1:0]               class_rx_ready;
-  logic                                            class_rx_valid;
-  msg_t                                            class_rx_msg;
-  logic             [           2:0]               stream_drop;
-  logic                                            stream_abort;
-  logic             [           3:0]               coh_lost;
-  logic                                            axi_down;
-  logic             [           1:0]               axi_slverr;
-  logic                                            axi_wfill;
-  logic             [           3:0]               axi_resp_drop;
+  logic             [ NumClasses-1:0]               class_tx_valid;
+  msg_t             [ NumClasses-1:0]               class_tx_msg;
+  logic             [ NumClasses-1:0]               class_tx_ready;
+  logic             [ NumClasses-1:0]               class_rx_ready;
+  logic                                             class_rx_valid;
+  msg_t                                             class_rx_msg;
+  logic             [            2:0]               stream_drop;
+  logic                                             stream_abort;
+  logic             [            3:0]               coh_lost;
+  logic                                             axi_down;
+  logic             [            1:0]               axi_slverr;
+  logic                                             axi_wfill;
+  logic             [            3:0]               axi_resp_drop;
 
   // UNITS
   ag_regs u_regs (
@@ -365,14 +357,55 @@ module ag_top
       .axi_slverr_i        (axi_slverr),
       .axi_wfill_i         (axi_wfill),
       .axi_resp_drop_i     (axi_resp_drop),
-      .time_i              (time_o)
+      .time_i              (time_o),
+      .det_cfg_o           (det_cfg),
+      .det_status_i        (det_status),
+      .trained_min_i       (trained_min),
+      .det_late_i          (det_late)
+  );
+
+  // Provisional bound sources until ag_det_bound is instantiated: no trained minimum and the longest
+  // drain wait before a control flit.
+  assign trained_min = '0;
+  assign tx_drain    = '1;
+  assign det_late    = 1'b0;
+
+  always_comb begin
+    train_cfg             = cfg;
+    train_cfg.retrain_req = time_retrain_req;
+  end
+
+  ag_time u_time (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .det_cfg_i         (det_cfg),
+      .retrain_req_i     (cfg.retrain_req),
+      .tx_drain_i        (tx_drain),
+      .trained_min_i     (trained_min),
+      .state_i           (train_status.state),
+      .up_i              (train_status.up),
+      .flit_en_i         (flit_en),
+      .one_way_i         (train_status.one_way),
+      .train_ctrl_valid_i(train_ctrl_valid),
+      .train_ctrl_i      (train_ctrl),
+      .train_ctrl_ready_o(train_ctrl_ready),
+      .ctrl_tx_valid_o   (ctrl_tx_valid),
+      .ctrl_tx_o         (ctrl_tx),
+      .ctrl_tx_ready_i   (ctrl_tx_ready),
+      .ctrl_tx_launch_i  (ctrl_tx_launch),
+      .ctrl_rx_valid_i   (ctrl_rx_valid),
+      .ctrl_rx_i         (ctrl_rx),
+      .ctrl_rx_stamp_i   (ctrl_rx_stamp),
+      .time_o            (time_o),
+      .status_o          (det_status),
+      .retrain_req_o     (time_retrain_req)
   );
 
   ag_train u_train (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .time_i             (time_o),
-      .cfg_i              (cfg),
+      .cfg_i              (train_cfg),
       .local_adv_i        (local_adv),
       .status_o           (train_status),
       .sb_tx_valid_o      (train_sb_tx_valid),
@@ -396,9 +429,9 @@ module ag_top
       .link_up_o          (link_up),
       .cold_start_o       (cold_start),
       .peer_adv_o         (peer_adv),
-      .ctrl_tx_valid_o    (ctrl_tx_valid),
-      .ctrl_tx_o          (ctrl_tx),
-      .ctrl_tx_ready_i    (ctrl_tx_ready),
+      .ctrl_tx_valid_o    (train_ctrl_valid),
+      .ctrl_tx_o          (train_ctrl),
+      .ctrl_tx_ready_i    (train_ctrl_ready),
       .ctrl_rx_valid_i    (ctrl_rx_valid),
       .ctrl_rx_i          (ctrl_rx),
       .ctrl_rx_stamp_i    (ctrl_rx_stamp),
@@ -472,6 +505,7 @@ module ag_top
       .ctrl_tx_valid_i    (ctrl_tx_valid),
       .ctrl_tx_i          (ctrl_tx),
       .ctrl_tx_ready_o    (ctrl_tx_ready),
+      .ctrl_tx_launch_o   (ctrl_tx_launch),
       .ctrl_rx_valid_o    (ctrl_rx_valid),
       .ctrl_rx_o          (ctrl_rx),
       .ctrl_rx_stamp_o    (ctrl_rx_stamp),
@@ -694,7 +728,6 @@ module ag_top
   );
 
   // ASSERTIONS
-  `AG_ASSERT(TimeCounts, $past(rst_n) |-> time_o == $past(time_o) + 1'b1, clk_i, rst_n)
   `AG_ASSERT_KNOWN(SbValidKnown, sb_tx_valid_o, clk_i, rst_n)
   `AG_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid_o, clk_i, rst_n)
 

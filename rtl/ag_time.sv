@@ -1,0 +1,226 @@
+// Time counter, time sync, control message merge and deterministic stream acceptance.
+module ag_time
+  import ag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // SETTINGS
+    // verilator lint_off UNUSEDSIGNAL
+    input det_cfg_t                   det_cfg_i,      // the share is the stream sender's
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                       retrain_req_i,  // CTRL.retrain pulse
+    input logic     [            7:0] tx_drain_i,     // accepted beat to its flit's launch, cycles
+    input logic     [TrainedMinW-1:0] trained_min_i,
+
+    // LINK STATE
+    input link_state_e        state_i,
+    input logic               up_i,
+    input logic               flit_en_i,
+    input logic        [15:0] one_way_i,
+
+    // CONTROL MESSAGES FROM AG_TRAIN
+    input  logic      train_ctrl_valid_i,
+    input  ctrl_msg_t train_ctrl_i,
+    output logic      train_ctrl_ready_o,
+
+    // CONTROL MESSAGES TO AND FROM AG_FLIT
+    output logic                   ctrl_tx_valid_o,
+    output ctrl_msg_t              ctrl_tx_o,
+    input  logic                   ctrl_tx_ready_i,
+    input  logic                   ctrl_tx_launch_i,
+    input  logic                   ctrl_rx_valid_i,
+    input  ctrl_msg_t              ctrl_rx_i,
+    input  logic      [StampW-1:0] ctrl_rx_stamp_i,
+
+    // OUTPUTS
+    output logic        [StampW-1:0] time_o,
+    output det_status_t              status_o,
+    output logic                     retrain_req_o
+);
+
+  `include "ag_assert.svh"
+
+  typedef enum logic [1:0] {
+    KIND_TRAIN,
+    KIND_SYNC,
+    KIND_ACK
+  } ctrl_kind_e;
+
+  // COUNTER AND SYNC
+  logic                   step;
+  logic      [StampW-1:0] step_offset;
+  logic                   step_busy;
+  logic                   own_valid;
+  ctrl_msg_t              own_msg;
+  logic                   own_ready;
+  logic                   sync_launch;
+  logic                   ack_launch;
+  logic                   synced;
+
+  ag_time_count u_count (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .step_i       (step),
+      .step_offset_i(step_offset),
+      .step_busy_o  (step_busy),
+      .time_o       (time_o)
+  );
+
+  ag_time_sync u_sync (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .time_master_i  (det_cfg_i.time_master),
+      .sync_req_i     (det_cfg_i.sync_req),
+      .state_i        (state_i),
+      .up_i           (up_i),
+      .one_way_i      (one_way_i),
+      .ctrl_rx_valid_i(ctrl_rx_valid_i),
+      .ctrl_rx_i      (ctrl_rx_i),
+      .ctrl_rx_stamp_i(ctrl_rx_stamp_i),
+      .msg_valid_o    (own_valid),
+      .msg_o          (own_msg),
+      .msg_ready_i    (own_ready),
+      .sync_launch_i  (sync_launch),
+      .ack_launch_i   (ack_launch),
+      .step_o         (step),
+      .step_offset_o  (step_offset),
+      .step_busy_i    (step_busy),
+      .synced_o       (synced)
+  );
+
+  // CONTROL MESSAGE MERGE
+  // One message waits here and at most one is in ag_flit, so every launch pulse belongs to the message
+  // in flight. Training goes first.
+  logic       pend_valid_q;
+  ctrl_msg_t  pend_msg_q;
+  ctrl_kind_e pend_kind_q;
+  logic       flight_q;
+  ctrl_kind_e flight_kind_q;
+  logic       drain_done;
+  logic       hand_over;
+
+  assign train_ctrl_ready_o = flit_en_i && !pend_valid_q;
+  assign own_ready          = flit_en_i && !pend_valid_q && !train_ctrl_valid_i;
+  assign hand_over          = ctrl_tx_valid_o && ctrl_tx_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q  <= 1'b0;
+      pend_msg_q    <= '0;
+      pend_kind_q   <= KIND_TRAIN;
+      flight_q      <= 1'b0;
+      flight_kind_q <= KIND_TRAIN;
+    end else if (!flit_en_i) begin
+      pend_valid_q <= 1'b0;
+      flight_q     <= 1'b0;
+    end else begin
+      if (train_ctrl_valid_i && train_ctrl_ready_o) begin
+        pend_valid_q <= 1'b1;
+        pend_msg_q   <= train_ctrl_i;
+        pend_kind_q  <= KIND_TRAIN;
+      end else if (own_valid && own_ready) begin
+        pend_valid_q <= 1'b1;
+        pend_msg_q   <= own_msg;
+        pend_kind_q  <= own_msg.op == LINK_SYNC ? KIND_SYNC : KIND_ACK;
+      end else if (hand_over) begin
+        pend_valid_q <= 1'b0;
+      end
+
+      if (hand_over) begin
+        flight_q      <= 1'b1;
+        flight_kind_q <= pend_kind_q;
+      end else if (ctrl_tx_launch_i) begin
+        flight_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ctrl_tx_valid_o = pend_valid_q && !flight_q && drain_done;
+  assign ctrl_tx_o       = pend_msg_q;
+  assign sync_launch     = flight_q && ctrl_tx_launch_i && flight_kind_q == KIND_SYNC;
+  assign ack_launch      = flight_q && ctrl_tx_launch_i && flight_kind_q == KIND_ACK;
+
+  // DETERMINISTIC ACCEPTANCE
+  // A lowered N and a register retrain close acceptance in the cycle the new setting shows, so those
+  // pulses reach det_open without a register. The other closures act one cycle later, which only
+  // shortens acceptance.
+  logic [DetNW-1:0] drop_timer_q;
+  logic [DetNW-1:0] drop_timer_d;
+  logic             retrain_wait_q;
+  logic             retrain_wait_d;
+  logic [DetNW-1:0] retrain_timer_q;
+  logic             retrain_fire;
+  logic             ctrl_busy_d;
+  logic             open_q;
+  logic             det_open;
+  logic [      7:0] closed_q;
+
+  always_comb begin
+    drop_timer_d = drop_timer_q;
+    if (det_cfg_i.n_lower) begin
+      drop_timer_d = det_cfg_i.n_drop - 1'b1;
+    end else if (drop_timer_q != '0) begin
+      drop_timer_d = drop_timer_q - 1'b1;
+    end
+  end
+
+  assign retrain_fire = retrain_wait_q && retrain_timer_q == DetNW'(1);
+  assign retrain_wait_d = (retrain_wait_q && !retrain_fire) || (retrain_req_i && det_cfg_i.det_mode);
+  assign ctrl_busy_d    = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
+                                        hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
+                                        (own_valid && own_ready));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_timer_q    <= '0;
+      retrain_wait_q  <= 1'b0;
+      retrain_timer_q <= '0;
+      open_q          <= 1'b0;
+      closed_q        <= '1;
+    end else begin
+      drop_timer_q   <= drop_timer_d;
+      retrain_wait_q <= retrain_wait_d;
+      if (retrain_req_i && !retrain_wait_q) begin
+        retrain_timer_q <= det_cfg_i.n;
+      end else if (retrain_wait_q) begin
+        retrain_timer_q <= retrain_timer_q - 1'b1;
+      end
+      open_q <= det_cfg_i.det_mode && synced && drop_timer_d == '0 && !retrain_wait_d &&
+                !(TrainedMinW'(det_cfg_i.n) < trained_min_i) && !ctrl_busy_d;
+      if (det_open) begin
+        closed_q <= '0;
+      end else if (closed_q != '1) begin
+        closed_q <= closed_q + 1'b1;
+      end
+    end
+  end
+
+  assign det_open          = open_q && !det_cfg_i.n_lower && !retrain_req_i;
+  assign drain_done        = closed_q >= tx_drain_i;
+  assign retrain_req_o     = det_cfg_i.det_mode || retrain_wait_q ? retrain_fire : retrain_req_i;
+
+  assign status_o.synced   = synced;
+  assign status_o.det_open = det_open;
+
+  // ASSERTIONS
+  `AG_ASSERT(OneInFlight, hand_over |-> !flight_q)
+  `AG_ASSERT(LaunchOnlyInFlight, flit_en_i && ctrl_tx_launch_i |-> flight_q)
+  `AG_ASSERT(PendHeld, pend_valid_q && !hand_over && flit_en_i |=> pend_valid_q && $stable
+                       (pend_msg_q))
+  `AG_ASSERT(ClosedForControl, pend_valid_q || flight_q |-> !det_open)
+  `AG_ASSERT(OpenNeedsSync, det_open |-> synced && det_cfg_i.det_mode)
+  `AG_ASSERT(OpenNotBelowMin, det_open && $stable(trained_min_i)
+                              |-> TrainedMinW'(det_cfg_i.n) >= trained_min_i)
+  `AG_ASSERT(ClosedAfterLower, det_cfg_i.n_lower && det_cfg_i.n_drop > DetNW'(1) |=> !det_open)
+  `AG_ASSERT(RetrainPulse, retrain_req_o |=> !retrain_req_o)
+  `AG_ASSERT(RetrainWaitClosed, retrain_wait_q |-> !det_open)
+  `AG_ASSERT(TrainFirst,
+             train_ctrl_valid_i && flit_en_i && !pend_valid_q |=> pend_kind_q == KIND_TRAIN)
+  `AG_ASSERT_KNOWN(CtrlValidKnown, ctrl_tx_valid_o)
+  `AG_ASSERT_KNOWN(OpenKnown, det_open)
+  `AG_COVER(ControlWaitsForDrain, pend_valid_q && !flight_q && !drain_done)
+  `AG_COVER(RetrainDelayed, retrain_fire)
+  `AG_COVER(LowerCloses, det_cfg_i.n_lower && open_q)
+
+endmodule
