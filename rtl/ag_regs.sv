@@ -69,8 +69,12 @@ module ag_regs
     input  logic [ 2:0] replay_drop_stream_i,  // messages dropped by a cold start after leaving the queue
     input logic [4:0] replay_drop_coh_i,
 
-    // TIME
-    input logic [StampW-1:0] time_i
+    // TIME AND DETERMINISTIC LATENCY
+    input  logic        [     StampW-1:0] time_i,
+    output det_cfg_t                      det_cfg_o,
+    input  det_status_t                   det_status_i,
+    input  logic        [TrainedMinW-1:0] trained_min_i,
+    input  logic                          det_late_i
 );
 
   `include "ag_assert.svh"
@@ -98,7 +102,7 @@ module ag_regs
   localparam int unsigned CntW = 32;
   localparam int unsigned MarkerCntW = 16;
   localparam int unsigned IncW = 6;
-  localparam int unsigned NumCnt = 10;
+  localparam int unsigned NumCnt = 11;
   localparam int unsigned CntCrc = 0;
   localparam int unsigned CntRetrain = 1;
   localparam int unsigned CntTrainFail = 2;
@@ -109,6 +113,7 @@ module ag_regs
   localparam int unsigned CntAxiSlverr = 7;
   localparam int unsigned CntAxiWfill = 8;
   localparam int unsigned CntRespDrop = 9;
+  localparam int unsigned CntLate = 10;
   localparam int unsigned NumReplayCnt = 4;
   localparam int unsigned RcNak = 0;
   localparam int unsigned RcReplay = 1;
@@ -121,7 +126,8 @@ module ag_regs
     logic        coh_en;
     logic        stream_en;
     logic        axi_en;
-    logic [1:0]  rsvd0;
+    logic        rsvd0;
+    logic        sync;
     logic        time_master;
     logic        det_mode;
     width_e      max_width;
@@ -132,7 +138,8 @@ module ag_regs
   typedef struct packed {
     logic [6:0]  rsvd;
     logic [8:0]  rxbuf_used;
-    logic [2:0]  rsvd0;
+    logic [1:0]  rsvd0;
+    logic        det_open;
     logic        synced;
     logic        axi_down;
     logic        locked;
@@ -224,8 +231,8 @@ module ag_regs
   logic        [            15:0]                 replay_timeout_q;
   logic        [             7:0]                 replay_limit_q;
   logic        [            15:0]                 nak_timer_q;
-  logic        [             6:0]                 det_n_q;
-  logic        [             1:0]                 stream_share_q;
+  logic        [       DetNW-1:0]                 det_n_q;
+  logic        [      ShareW-1:0]                 stream_share_q;
   logic        [  NumClasses-1:0][           3:0] weight_q;
   credit_adv_t                                    adv_q;
   credit_adv_t                                    adv_pending_q;
@@ -306,6 +313,8 @@ module ag_regs
     status_word.locked         = rx_locked_i;
     status_word.axi_down       = axi_down_i;
     status_word.rxbuf_used     = rxbuf_used_i;
+    status_word.synced         = det_status_i.synced;
+    status_word.det_open       = det_status_i.det_open;
 
     mbox_word                  = '0;
     mbox_word.rx_valid         = mbox_rx_valid_q;
@@ -365,7 +374,7 @@ module ag_regs
       RegIntEnable:        rd_data = int_en_q;
       RegDetN:             rd_data = 32'(det_n_q);
       RegStreamShare:      rd_data = 32'(stream_share_q);
-      RegTrainedMin:       rd_data = '0;
+      RegTrainedMin:       rd_data = 32'(trained_min_i);
       RegAmInterval:       rd_data = 32'(am_interval_q);
       RegPatternWords:     rd_data = {8'd0, pattern_err_max_q, pattern_words_q};
       RegCrcThresh:        rd_data = {8'd0, crc_thresh_q, crc_window_q};
@@ -387,7 +396,7 @@ module ag_regs
       RegCntReplay:        rd_data = replay_cnt_q[RcReplay];
       RegCntTimeout:       rd_data = replay_cnt_q[RcTimeout];
       RegCntReplayRetrain: rd_data = replay_cnt_q[RcRetrain];
-      RegCntLate:          rd_data = '0;
+      RegCntLate:          rd_data = cnt_q[CntLate];
       RegCntDropped:       rd_data = cnt_q[CntDropped];
       RegCntAborted:       rd_data = cnt_q[CntAborted];
       RegCntCohLost:       rd_data = cnt_q[CntCohLost];
@@ -454,6 +463,7 @@ module ag_regs
       ctrl_d.rsvd0   = '0;
       ctrl_d.rsvd1   = '0;
       ctrl_d.retrain = 1'b0;
+      ctrl_d.sync    = 1'b0;
     end
   end
 
@@ -480,8 +490,6 @@ module ag_regs
       replay_timeout_q <= DefReplayTimeout;
       replay_limit_q <= DefReplayLimit;
       nak_timer_q <= DefNakTimer;
-      det_n_q <= DefDetN;
-      stream_share_q <= DefStreamShare;
       weight_q <= '{default: DefWeight};
       int_en_q <= '0;
       mbox_tx_lo_q <= '0;
@@ -509,8 +517,6 @@ module ag_regs
                 merge({8'd0, replay_limit_q, replay_timeout_q}, pwdata_i, wr_mask) [23:0];
           end
           RegNakTimer: nak_timer_q <= merge(32'(nak_timer_q), pwdata_i, wr_mask) [15:0];
-          RegDetN: det_n_q <= merge(32'(det_n_q), pwdata_i, wr_mask) [6:0];
-          RegStreamShare: stream_share_q <= merge(32'(stream_share_q), pwdata_i, wr_mask) [1:0];
           RegWeight0: weight_q[7:0] <= weight_word_t'(merge(32'(weight_q[7:0]), pwdata_i, wr_mask));
           RegWeight1: weight_q[8] <= merge(32'(weight_q[8]), pwdata_i, wr_mask) [3:0];
           RegIntEnable: int_en_q <= int_reg_t'(merge(int_en_q, pwdata_i, wr_mask) & 32'h7F);
@@ -535,6 +541,85 @@ module ag_regs
           train_timeout: train_timeout_q,
           backoff: backoff_q,
           cold_after: cold_after_q
+      };
+
+  // DETERMINISTIC LATENCY SETTINGS
+  // A write of DET_N is checked against the trained minimum of the same cycle. A lowered N is
+  // announced with the new value, so ag_time closes acceptance in the first cycle that uses it.
+  logic              sync_q;
+  logic              det_n_wr;
+  logic [ DetNW-1:0] det_n_value;
+  logic              det_n_refused;
+  logic              share_wr;
+  logic [ShareW-1:0] share_value;
+  logic              share_refused;
+  logic              det_refused;
+  logic              n_lower_q;
+  logic [ DetNW-1:0] n_drop_q;
+
+  assign det_n_wr = wr_en && paddr_i == RegDetN;
+  assign det_n_value = merge(32'(det_n_q), pwdata_i, wr_mask) [DetNW-1:0];
+  assign det_n_refused = det_n_wr && (det_n_value < DetNMin || det_n_value > DetNMax ||
+                                      TrainedMinW'(det_n_value) < trained_min_i);
+  assign share_wr = wr_en && paddr_i == RegStreamShare;
+  assign share_value = merge(32'(stream_share_q), pwdata_i, wr_mask) [ShareW-1:0];
+  assign share_refused = share_wr && (share_value == 2'd0 || share_value == 2'd3);
+  assign det_refused = det_n_refused || share_refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q         <= 1'b0;
+      det_n_q        <= DefDetN;
+      stream_share_q <= DefStreamShare;
+      n_lower_q      <= 1'b0;
+      n_drop_q       <= '0;
+    end else begin
+      sync_q    <= wr_en && paddr_i == RegCtrl && pstrb_i[0] && pwdata_i[6];
+      n_lower_q <= 1'b0;
+      if (det_n_wr && !det_n_refused) begin
+        det_n_q <= det_n_value;
+        if (det_n_value < det_n_q) begin
+          n_lower_q <= 1'b1;
+          n_drop_q  <= det_n_q - det_n_value;
+        end
+      end
+      if (share_wr && !share_refused) begin
+        stream_share_q <= share_value;
+      end
+    end
+  end
+
+  // TRAINED MINIMUM CHECK
+  // The bound is registered in its own unit a few cycles after the rise of up, so the compare runs at the
+  // end of a short window after the rise and again whenever the bound changes.
+  localparam int unsigned MinCheckDelay = 4;
+
+  logic [MinCheckDelay-1:0] min_check_q;
+  logic [  TrainedMinW-1:0] trained_min_q;
+  logic                     min_above;
+  logic                     det_min;
+
+  assign min_above = trained_min_i > TrainedMinW'(det_n_q);
+  assign det_min   = min_above && (min_check_q[MinCheckDelay-1] || trained_min_i != trained_min_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_check_q   <= '0;
+      trained_min_q <= '0;
+    end else begin
+      min_check_q   <= {min_check_q[MinCheckDelay-2:0], status_i.up && !up_q};
+      trained_min_q <= trained_min_i;
+    end
+  end
+
+  assign det_cfg_o = '{
+          det_mode: ctrl_q.det_mode,
+          time_master: ctrl_q.time_master,
+          sync_req: sync_q,
+          n: det_n_q,
+          n_lower: n_lower_q,
+          n_drop: n_drop_q,
+          share: stream_share_q
       };
 
   assign weight_o = weight_q;
@@ -621,6 +706,7 @@ module ag_regs
     cnt_inc[CntAxiSlverr]   = IncW'(axi_slverr_i);
     cnt_inc[CntAxiWfill]    = IncW'(axi_wfill_i);
     cnt_inc[CntRespDrop]    = IncW'(axi_resp_drop_i);
+    cnt_inc[CntLate]        = IncW'(det_late_i);
 
     cnt_clear               = '0;
     cnt_clear[CntCrc]       = wr_en && paddr_i == RegCntCrc;
@@ -633,6 +719,7 @@ module ag_regs
     cnt_clear[CntAxiSlverr] = wr_en && paddr_i == RegCntAxiSlverr;
     cnt_clear[CntAxiWfill]  = wr_en && paddr_i == RegCntAxiWfill;
     cnt_clear[CntRespDrop]  = wr_en && paddr_i == RegCntRespDrop;
+    cnt_clear[CntLate]      = wr_en && paddr_i == RegCntLate;
 
     for (int unsigned p = 0; p < NumLanes; p++) begin
       marker_clear[p] = wr_en && paddr_i == RegCntMarker0 + 12'(4 * p);
@@ -699,6 +786,8 @@ module ag_regs
     err_set.stream_abort   = stream_abort_i;
     err_set.coh_lost       = (coh_lost_i != '0) || (replay_drop_coh_i != '0);
     err_set.axi_abort      = axi_slverr_i != '0 || axi_wfill_i || axi_resp_drop_i != '0;
+    err_set.det_refused    = det_refused;
+    err_set.det_min        = det_min;
 
     int_set                = '0;
     int_set.link_up        = status_i.up && !up_q;
@@ -760,7 +849,12 @@ module ag_regs
   `AG_ASSERT(AddrStable, psel_i && penable_i |-> $stable(paddr_i) && $stable(pwrite_i))
   `AG_ASSERT(RetrainPulse, retrain_q |=> !retrain_q || $past(wr_en))
   `AG_ASSERT(AdvFrozenWhileUp, status_i.up && $past(status_i.up) |-> $stable(adv_q))
-  `AG_ASSERT(RsvdZero, ctrl_q.rsvd0 == '0 && ctrl_q.rsvd1 == '0 && !ctrl_q.retrain)
+  `AG_ASSERT(RsvdZero, ctrl_q.rsvd0 == '0 && ctrl_q.rsvd1 == '0 && !ctrl_q.retrain && !ctrl_q.sync)
+  `AG_ASSERT(SyncPulse, sync_q |=> !sync_q || $past(wr_en))
+  `AG_ASSERT(DetNInRange, det_n_q >= DetNMin && det_n_q <= DetNMax)
+  `AG_ASSERT(ShareInRange, stream_share_q == 2'd1 || stream_share_q == 2'd2)
+  `AG_ASSERT(LowerPulseMatches, n_lower_q |-> det_n_q + n_drop_q == $past(det_n_q))
+  `AG_ASSERT(NoRefusedChange, $past(det_n_refused) |-> $stable(det_n_q))
   `AG_ASSERT_KNOWN(IrqKnown, irq_o)
   `AG_ASSERT_KNOWN(PreadyKnown, pready_o)
   `AG_COVER(CreditPending, status_i.up && adv_pending_q != adv_q)

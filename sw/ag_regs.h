@@ -90,6 +90,7 @@
 #define AG_STATUS_LOCKED        (1u << 10)
 #define AG_STATUS_AXI_DOWN      (1u << 11)
 #define AG_STATUS_SYNCED        (1u << 12)
+#define AG_STATUS_DET_OPEN      (1u << 13)
 #define AG_STATUS_RXBUF_SHIFT   16u
 #define AG_STATUS_RXBUF_MASK    (0x1FFu << 16)
 
@@ -127,6 +128,12 @@
 #define AG_INT_MBOX_RX          (1u << 4)
 #define AG_INT_MBOX_TX_DONE     (1u << 5)
 #define AG_INT_ERROR            (1u << 6)
+
+/* DET_N and STREAM_SHARE. A refused write keeps the old value and sets AG_ERR_DET_REFUSED. */
+#define AG_DET_N_MASK           0x7Fu
+#define AG_DET_N_MIN            24u
+#define AG_DET_N_MAX            64u
+#define AG_STREAM_SHARE_MASK    0x3u
 
 /* PATTERN_WORDS and CRC_THRESH */
 #define AG_PATTERN_WORDS_MASK   0xFFFFu
