@@ -427,6 +427,9 @@ class ag_tb_tests;
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
 
+  // time sync
+  `include "tests/ag_tb_test_time_unit.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -509,6 +512,7 @@ class ag_tb_tests;
       "axi_reset_b":     test_axi_die_reset(DieB);
       "axi_link_down":   test_axi_link_down();
       "axi_resp_drop":   test_axi_resp_drop();
+      "time_sync":       test_time_sync();
       "regs":            test_regs();
       "regs_saturate":   test_regs_saturate();
 

@@ -63,6 +63,9 @@ TB_TESTS += coh_data_mix:111
 TB_TESTS += stream_stall:121
 TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 
+# time sync
+TB_TESTS += time_sync:401
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
