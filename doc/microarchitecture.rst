@@ -267,8 +267,11 @@ In ``ag_train_map`` the lane counts of both maps equal the chosen width.
 ``peer_expected_seq_o`` goes to ``ag_replay``. A retrain request from ``ag_replay`` (the replay limit) starts a
 retrain like the error thresholds, sends the retrain message and is counted in ``replay_retrain_o`` as well.
 
-Later work: sync and sync acknowledge
-messages for time transfer are not sent, and the trained minimum N is not computed.
+The ping and echo messages leave through ``ag_time``, which merges them with the time sync messages on their
+way to ``ag_flit`` (see ag_time). ``cfg_i.retrain_req`` also comes from ``ag_time``, which delays a register
+retrain in deterministic mode.
+
+Later work: the trained minimum N is not computed.
 
 ag_flit
 -------
@@ -993,8 +996,131 @@ copy frozen while up, reserved CTRL bits zero, known ``irq_o`` and ``pready_o``,
 while not taken, a right CRC on every sent message, training ahead of the mailbox, one dispatch per received
 message, and no mailbox send while busy.
 
-Later work: the range check of ``DET_N``, the refusal of a ``STREAM_SHARE`` of three, ``TRAINED_MIN`` and the
-replay and late counters. Their registers exist and read as the specification says.
+A write of ``DET_N`` or ``STREAM_SHARE`` is checked on the written field after the byte strobes are merged in,
+so bits above the field play no part. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in
+``det_cfg_o`` for one cycle, in the same cycle as the new value, with ``n_drop`` holding the old value minus
+the new. The compare against ``trained_min_i`` uses the value of the write cycle. ``ERR_STATUS.det_min`` is
+set by a compare of ``trained_min_i`` with ``DET_N`` in two cases: four cycles after the rise of ``STATUS.up``,
+by which time the bound has been registered, and in any cycle in which ``trained_min_i`` changes.
+``CTRL.sync`` becomes a one-cycle ``sync_req`` one cycle after the write, and ``det_late_i`` counts in
+``CNT_LATE``.
+
+ag_time
+-------
+
+``ag_time`` holds the time counter, the sync exchange, the merge of control messages in front of ``ag_flit``
+and the deterministic acceptance state. Two sub-modules do the counting and the exchange.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``ag_time_count``
+     - 64-bit counter as two 32-bit halves, step by a 64-bit offset in two cycles
+   * - ``ag_time_sync``
+     - master sync with tag, retry and spacing, slave offset pipeline, step and acknowledge, ``synced``
+   * - ``ag_time``
+     - control message merge and drain wait, closures, ``det_open``, delayed register retrain
+
+Counter
+~~~~~~~
+
+The counter is two 32-bit halves. A carry flag is registered one count early and is set exactly when the low
+half is all ones, so each half needs only a 32-bit adder. A step takes two cycles. In the step cycle the low
+half of count + 2 + offset is formed, which is what the low half must read one cycle later plus one plus the
+offset. Its carry out, less the carry the plain count takes into the upper half in between, is 0 or 1 and is
+registered. In the apply cycle the low half is loaded and the upper half adds the offset's upper half and that
+bit. ``time_o`` is therefore exact in every cycle, which the ``TimeCounts`` and ``TimeSteps`` assertions check
+against a 64-bit sum.
+
+The slave forms ``t1 + D - t2`` in 32-bit halves before the step. With r the cycle in which ``ctrl_rx_valid_i``
+shows the sync:
+
+.. list-table:: Slave step pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - r
+     - sync taken when the die is slave, the state is link-up or up and no step is under way
+   * - r + 1
+     - low half of ``t1 - t2`` and its carry
+   * - r + 2
+     - upper half of ``t1 - t2``, low half plus ``D``
+   * - r + 3
+     - last carry into the upper half, offset complete
+   * - r + 4
+     - step cycle in ``ag_time_count``
+   * - r + 5
+     - apply cycle, counter reads old count plus offset from r + 6
+   * - r + 6
+     - sync acknowledge offered to the merge with the tag of the sync
+
+Sync state
+~~~~~~~~~~
+
+The master keeps a request flag, the sync being handed over, a flag for a sync on its way to the lanes and a
+flag for the wait on its acknowledge. A request comes from the rise of ``up_i``, from ``sync_req`` while up,
+and from the retry. The tag goes up by one for each sync built. A 12-bit timer restarts at each sync launch,
+and the retry fires when it reaches 1,024 with no acknowledge of the current tag. An acknowledge with an older
+tag is ignored because the tag has moved on.
+
+A new sync is built only 64 cycles or more after the previous launch. The slave's arrival stamp is taken when
+the flit leaves deskew, and the step is applied about 40 cycles later at x4 (four beats, a nak word, the
+verdict and the pipeline above). A second sync arriving inside that window would carry an arrival stamp from
+before the first step, and the slave would step twice. The spacing keeps syncs out of the window, which can
+otherwise only be entered by two writes of ``CTRL.sync`` in quick succession. A slave that sees a sync during a
+step still drops it (covered by ``SlaveBusyDrop``), and the master's retry repeats the exchange.
+
+``synced`` on the master is set by the acknowledge of the current tag and cleared when up falls or a sync
+requested by ``CTRL.sync`` launches. On the slave it is set in the cycle after the launch of its acknowledge
+and cleared whenever the state is neither link-up nor up. This also clears it when a training that got as far
+as link-up on the slave fails before up, which the specification does not mention, and keeps a stale time base
+from opening acceptance after such a failure.
+
+Control message merge
+~~~~~~~~~~~~~~~~~~~~~
+
+One message waits in a register in ``ag_time`` and at most one is in ``ag_flit`` between hand-over and launch,
+so the launch pulse (``ctrl_tx_launch_o`` of ``ag_flit``, the first word of a control flit on the lanes) always
+belongs to the message in flight, and its kind (training, sync or acknowledge) is known. Training's messages
+load first. A training message therefore waits behind one earlier control flit at most, which the round trip
+measurement does not see because it works on stamps. Both registers are cleared while ``flit_en_i`` is low,
+as ``ag_flit`` drops its own copies then.
+
+The waiting message is handed to ``ag_flit`` only once acceptance has been closed for ``tx_drain_i`` cycles.
+An 8-bit counter, saturating, counts the cycles since ``det_open`` was last high. Outside deterministic mode it
+is saturated, so control flits are not held, except for the drain wait right after the mode is turned off,
+which keeps the rule for beats accepted just before.
+
+Acceptance
+~~~~~~~~~~
+
+``det_open`` is a register computed from the next state of the closures, ANDed with two pulses that must act
+in the cycle they appear:
+
+* ``n_lower`` from ``ag_regs``, which shows with the new N. A timer loaded with ``n_drop - 1`` holds the rest
+  of the closure.
+* The ``CTRL.retrain`` request. In deterministic mode it starts a 7-bit timer loaded with N and raises
+  ``retrain_req_o`` when the timer has run N cycles. Outside deterministic mode the request passes straight to
+  ``ag_train``.
+
+A waiting or flying control message, ``synced`` low, ``DET_N`` below ``trained_min_i`` and a running retrain
+wait close acceptance through the register, so they act one cycle later. The closure for a control message
+starts when it loads into the merge register, and the drain wait counts from the first closed cycle, so the
+cycle lost here only lengthens the wait. The stream sender reads ``det_open`` directly, which is one register
+and two register outputs through an AND.
+
+Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
+one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
+message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
+when synced and in deterministic mode and not below the trained minimum, closed in the cycle after a lowering
+write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
+in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, a synced master only while
+up and the sync spacing.
 
 Wrappers and ag_top
 -------------------
@@ -1012,14 +1138,14 @@ The wrappers have no reset, so their assertions (known controls and addresses) r
 ``ag_rst_sync`` is two flops with asynchronous assert and release after two clock edges. Its output resets every
 unit and gates the assertions of every unit.
 
-``ag_top`` holds the 64-bit time counter as two 32-bit halves. The carry into the upper half is registered one
-count early, so each half is a 32-bit increment and the value is exact in every cycle (asserted).
+``ag_top`` takes ``time_o`` from ``ag_time``, which also feeds the stamps of ``ag_flit`` and the time
+registers.
 
 Later work
 ----------
 
 Two parts of the requirements are not built:
 
-- Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
-  stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
-  ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
+- Deterministic latency: the release FIFO, the stream share tier in ``ag_arb``, the due time and flag in
+  stream messages, the source of ``TRAINED_MIN`` and the transmit drain bound, and the late pulse counted in
+  ``CNT_LATE``.
