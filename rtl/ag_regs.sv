@@ -70,11 +70,12 @@ module ag_regs
     input logic [4:0] replay_drop_coh_i,
 
     // TIME AND DETERMINISTIC LATENCY
-    input  logic        [     StampW-1:0] time_i,
-    output det_cfg_t                      det_cfg_o,
-    input  det_status_t                   det_status_i,
-    input  logic        [TrainedMinW-1:0] trained_min_i,
-    input  logic                          det_late_i
+    input logic [StampW-1:0] time_i,
+    output det_cfg_t det_cfg_o,
+    output logic det_write_o,  // access cycle of a CTRL, DET_N or STREAM_SHARE write
+    input det_status_t det_status_i,
+    input logic [TrainedMinW-1:0] trained_min_i,
+    input logic det_late_i
 );
 
   `include "ag_assert.svh"
@@ -611,6 +612,8 @@ module ag_regs
       trained_min_q <= trained_min_i;
     end
   end
+
+  assign det_write_o = wr_en && (paddr_i == RegCtrl || paddr_i == RegDetN || paddr_i == RegStreamShare);
 
   assign det_cfg_o = '{
           det_mode: ctrl_q.det_mode,

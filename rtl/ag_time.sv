@@ -7,11 +7,12 @@ module ag_time
 
     // SETTINGS
     // verilator lint_off UNUSEDSIGNAL
-    input det_cfg_t                   det_cfg_i,      // the share is the stream sender's
+    input det_cfg_t det_cfg_i,  // the share is the stream sender's
     // verilator lint_on UNUSEDSIGNAL
-    input logic                       retrain_req_i,  // CTRL.retrain pulse
-    input logic     [            7:0] tx_drain_i,     // accepted beat to its flit's launch, cycles
-    input logic     [TrainedMinW-1:0] trained_min_i,
+    input logic retrain_req_i,  // CTRL.retrain pulse
+    input logic det_write_i,  // APB access cycle of a CTRL, DET_N or STREAM_SHARE write
+    input logic [7:0] tx_drain_i,  // accepted beat to its flit's launch, cycles
+    input logic [TrainedMinW-1:0] trained_min_i,
 
     // LINK STATE
     input link_state_e        state_i,
@@ -36,6 +37,7 @@ module ag_time
     // OUTPUTS
     output logic        [StampW-1:0] time_o,
     output det_status_t              status_o,
+    output logic                     det_open_next_o,
     output logic                     retrain_req_o
 );
 
@@ -142,53 +144,56 @@ module ag_time
   assign ack_launch      = flight_q && ctrl_tx_launch_i && flight_kind_q == KIND_ACK;
 
   // DETERMINISTIC ACCEPTANCE
-  // A lowered N and a register retrain close acceptance in the cycle the new setting shows, so those
-  // pulses reach det_open without a register. The other closures act one cycle later, which only
-  // shortens acceptance.
+  // det_open_q is the acceptance state of the current cycle, and its next value goes to the stream
+  // sender, whose ready is a register. A write to CTRL, DET_N or STREAM_SHARE closes the cycle after
+  // its access, in which the new setting shows first. A lowered N then keeps acceptance closed for
+  // n_drop cycles in all, and a register retrain in deterministic mode until the retrain starts.
   logic [DetNW-1:0] drop_timer_q;
-  logic [DetNW-1:0] drop_timer_d;
+  logic             drop_close;
   logic             retrain_wait_q;
-  logic             retrain_wait_d;
+  logic             retrain_hold;
+  logic             retrain_sent_q;  // closed from the retrain request until up falls
   logic [DetNW-1:0] retrain_timer_q;
   logic             retrain_fire;
   logic             ctrl_busy_d;
-  logic             open_q;
-  logic             det_open;
+  logic             det_open_d;
+  logic             det_open_q;
   logic [      7:0] closed_q;
 
-  always_comb begin
-    drop_timer_d = drop_timer_q;
-    if (det_cfg_i.n_lower) begin
-      drop_timer_d = det_cfg_i.n_drop - 1'b1;
-    end else if (drop_timer_q != '0) begin
-      drop_timer_d = drop_timer_q - 1'b1;
-    end
-  end
-
+  assign drop_close = det_cfg_i.n_lower && det_cfg_i.n_drop > DetNW'(1);
   assign retrain_fire = retrain_wait_q && retrain_timer_q == DetNW'(1);
-  assign retrain_wait_d = (retrain_wait_q && !retrain_fire) || (retrain_req_i && det_cfg_i.det_mode);
-  assign ctrl_busy_d    = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
-                                        hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
-                                        (own_valid && own_ready));
+  assign retrain_hold = retrain_wait_q || retrain_sent_q || (retrain_req_i && det_cfg_i.det_mode);
+  assign ctrl_busy_d = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
+                                     hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
+                                     (own_valid && own_ready));
+  assign det_open_d = det_cfg_i.det_mode && synced && !det_write_i && !drop_close && drop_timer_q == '0 &&
+                      !retrain_hold && TrainedMinW'(det_cfg_i.n) >= trained_min_i && !ctrl_busy_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_timer_q    <= '0;
       retrain_wait_q  <= 1'b0;
+      retrain_sent_q  <= 1'b0;
       retrain_timer_q <= '0;
-      open_q          <= 1'b0;
+      det_open_q      <= 1'b0;
       closed_q        <= '1;
     end else begin
-      drop_timer_q   <= drop_timer_d;
-      retrain_wait_q <= retrain_wait_d;
+      if (drop_close) begin
+        drop_timer_q <= det_cfg_i.n_drop - DetNW'(2);
+      end else if (drop_timer_q != '0) begin
+        drop_timer_q <= drop_timer_q - 1'b1;
+      end
+
+      retrain_wait_q <= (retrain_wait_q && !retrain_fire) || (retrain_req_i && det_cfg_i.det_mode);
+      retrain_sent_q <= up_i && (retrain_sent_q || retrain_fire);
       if (retrain_req_i && !retrain_wait_q) begin
         retrain_timer_q <= det_cfg_i.n;
       end else if (retrain_wait_q) begin
         retrain_timer_q <= retrain_timer_q - 1'b1;
       end
-      open_q <= det_cfg_i.det_mode && synced && drop_timer_d == '0 && !retrain_wait_d &&
-                !(TrainedMinW'(det_cfg_i.n) < trained_min_i) && !ctrl_busy_d;
-      if (det_open) begin
+
+      det_open_q <= det_open_d;
+      if (det_open_q) begin
         closed_q <= '0;
       end else if (closed_q != '1) begin
         closed_q <= closed_q + 1'b1;
@@ -196,31 +201,31 @@ module ag_time
     end
   end
 
-  assign det_open          = open_q && !det_cfg_i.n_lower && !retrain_req_i;
-  assign drain_done        = closed_q >= tx_drain_i;
-  assign retrain_req_o     = det_cfg_i.det_mode || retrain_wait_q ? retrain_fire : retrain_req_i;
+  assign drain_done = closed_q >= tx_drain_i;
+  assign retrain_req_o = det_cfg_i.det_mode || retrain_wait_q ? retrain_fire : retrain_req_i;
 
-  assign status_o.synced   = synced;
-  assign status_o.det_open = det_open;
+  assign det_open_next_o = det_open_d;
+  assign status_o.synced = synced;
+  assign status_o.det_open = det_open_q;
 
   // ASSERTIONS
   `AG_ASSERT(OneInFlight, hand_over |-> !flight_q)
   `AG_ASSERT(LaunchOnlyInFlight, flit_en_i && ctrl_tx_launch_i |-> flight_q)
   `AG_ASSERT(PendHeld, pend_valid_q && !hand_over && flit_en_i |=> pend_valid_q && $stable
                        (pend_msg_q))
-  `AG_ASSERT(ClosedForControl, pend_valid_q || flight_q |-> !det_open)
-  `AG_ASSERT(OpenNeedsSync, det_open |-> synced && det_cfg_i.det_mode)
-  `AG_ASSERT(OpenNotBelowMin, det_open && $stable(trained_min_i)
-                              |-> TrainedMinW'(det_cfg_i.n) >= trained_min_i)
-  `AG_ASSERT(ClosedAfterLower, det_cfg_i.n_lower && det_cfg_i.n_drop > DetNW'(1) |=> !det_open)
+  `AG_ASSERT(ClosedForControl, pend_valid_q || flight_q |-> !det_open_q)
+  `AG_ASSERT(OpenNeedsSync, det_open_q |-> $past(synced) && $past(det_cfg_i.det_mode))
+  `AG_ASSERT(OpenNotBelowMin, det_open_q |-> $past(TrainedMinW'(det_cfg_i.n) >= trained_min_i))
+  `AG_ASSERT(ClosedAfterWrite, det_write_i |=> !det_open_q)
+  `AG_ASSERT(ClosedAfterLower, drop_close |=> !det_open_q)
   `AG_ASSERT(RetrainPulse, retrain_req_o |=> !retrain_req_o)
-  `AG_ASSERT(RetrainWaitClosed, retrain_wait_q |-> !det_open)
+  `AG_ASSERT(RetrainWaitClosed, retrain_wait_q |-> !det_open_q)
   `AG_ASSERT(TrainFirst,
              train_ctrl_valid_i && flit_en_i && !pend_valid_q |=> pend_kind_q == KIND_TRAIN)
   `AG_ASSERT_KNOWN(CtrlValidKnown, ctrl_tx_valid_o)
-  `AG_ASSERT_KNOWN(OpenKnown, det_open)
+  `AG_ASSERT_KNOWN(OpenKnown, det_open_d)
   `AG_COVER(ControlWaitsForDrain, pend_valid_q && !flight_q && !drain_done)
   `AG_COVER(RetrainDelayed, retrain_fire)
-  `AG_COVER(LowerCloses, det_cfg_i.n_lower && open_q)
+  `AG_COVER(LowerCloses, drop_close && det_open_q)
 
 endmodule

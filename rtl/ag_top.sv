@@ -191,6 +191,8 @@ module ag_top
 
   // TIME AND DETERMINISTIC LATENCY
   det_cfg_t                                         det_cfg;
+  logic                                             det_write;
+  logic                                             det_open_next;
   det_status_t                                      det_status;
   train_cfg_t                                       train_cfg;
   logic                                             time_retrain_req;
@@ -359,6 +361,7 @@ module ag_top
       .axi_resp_drop_i     (axi_resp_drop),
       .time_i              (time_o),
       .det_cfg_o           (det_cfg),
+      .det_write_o         (det_write),
       .det_status_i        (det_status),
       .trained_min_i       (trained_min),
       .det_late_i          (det_late)
@@ -380,6 +383,7 @@ module ag_top
       .rst_ni            (rst_n),
       .det_cfg_i         (det_cfg),
       .retrain_req_i     (cfg.retrain_req),
+      .det_write_i       (det_write),
       .tx_drain_i        (tx_drain),
       .trained_min_i     (trained_min),
       .state_i           (train_status.state),
@@ -398,6 +402,7 @@ module ag_top
       .ctrl_rx_stamp_i   (ctrl_rx_stamp),
       .time_o            (time_o),
       .status_o          (det_status),
+      .det_open_next_o   (det_open_next),
       .retrain_req_o     (time_retrain_req)
   );
 
@@ -728,6 +733,8 @@ module ag_top
   );
 
   // ASSERTIONS
+  // det_open_next feeds the stream sender's ready once that lands
+  `AG_COVER(DetOpenNext, det_open_next, clk_i, rst_n)
   `AG_ASSERT_KNOWN(SbValidKnown, sb_tx_valid_o, clk_i, rst_n)
   `AG_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid_o, clk_i, rst_n)
 
