@@ -1257,8 +1257,8 @@ Sync and its acknowledge are control flits, stamped and launched by the same rul
 
 The master numbers its syncs with an 8-bit tag. It waits for the acknowledge of its latest tag and sends a new
 sync with the next tag when none has arrived 1,024 cycles after the sync was launched. An acknowledge with
-another tag is ignored. A corrupted sync or acknowledge flit fails its CRC, is dropped like any bad flit
-(counted in ``CNT_CRC`` and naked) and changes no counter, so the master's retry repeats the exchange.
+another tag is ignored. A corrupted sync or acknowledge flit is dropped like any bad flit (see Error
+behaviour) and changes no counter, so the master's retry repeats the exchange.
 
 A slave takes a sync that arrives in the link-up or up state. With ``t2`` the arrival stamp of the sync and
 ``D`` its own ``RTT.one_way``, it steps its counter by ``t1 + D - t2`` (64 bits, two's complement) and
