@@ -1003,7 +1003,8 @@ the new. The compare against ``trained_min_i`` uses the value of the write cycle
 set by a compare of ``trained_min_i`` with ``DET_N`` in two cases: four cycles after the rise of ``STATUS.up``,
 by which time the bound has been registered, and in any cycle in which ``trained_min_i`` changes.
 ``CTRL.sync`` becomes a one-cycle ``sync_req`` one cycle after the write, and ``det_late_i`` counts in
-``CNT_LATE``.
+``CNT_LATE``. ``det_write_o`` is high in the access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``. It is
+decoded from the APB inputs without a register, because it closes stream acceptance in the next cycle.
 
 ag_time
 -------
@@ -1099,26 +1100,29 @@ which keeps the rule for beats accepted just before.
 Acceptance
 ~~~~~~~~~~
 
-``det_open`` is a register computed from the next state of the closures, ANDed with two pulses that must act
-in the cycle they appear:
+``det_open_q`` holds the acceptance state of the current cycle and drives ``STATUS.det_open``. Its next value
+leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
+same cycle. The next value is low when any of these holds in the current cycle:
 
-* ``n_lower`` from ``ag_regs``, which shows with the new N. A timer loaded with ``n_drop - 1`` holds the rest
-  of the closure.
-* The ``CTRL.retrain`` request. In deterministic mode it starts a 7-bit timer loaded with N and raises
-  ``retrain_req_o`` when the timer has run N cycles. Outside deterministic mode the request passes straight to
-  ``ag_train``.
+* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``.
+* ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
+  The cycle after such a write, in which the new setting shows first, is therefore always closed.
+* ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle
+  closed by the write, acceptance is closed for ``n_drop`` cycles in all.
+* A register retrain in deterministic mode. The request starts a 7-bit timer loaded with N, and
+  ``retrain_req_o`` goes to ``ag_train`` when it has run N cycles. Acceptance then stays closed until up falls,
+  so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
+  straight to ``ag_train``.
+* A control message is loading into the merge register, waits there or is in ``ag_flit`` before its launch.
 
-A waiting or flying control message, ``synced`` low, ``DET_N`` below ``trained_min_i`` and a running retrain
-wait close acceptance through the register, so they act one cycle later. The closure for a control message
-starts when it loads into the merge register, and the drain wait counts from the first closed cycle, so the
-cycle lost here only lengthens the wait. The stream sender reads ``det_open`` directly, which is one register
-and two register outputs through an AND.
+The drain wait before a control flit counts closed cycles of ``det_open_q``, which are the cycles in which the
+stream port accepted nothing.
 
 Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
 one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
-when synced and in deterministic mode and not below the trained minimum, closed in the cycle after a lowering
-write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
+when synced and in deterministic mode and not below the trained minimum, closed after a setting write and after
+a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
 in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, a synced master only while
 up and the sync spacing.
 
