@@ -40,6 +40,7 @@ module ag_arb
     // RECEIVED MESSAGES TO AG_PROTO
     input  logic [NumClasses-1:0] rx_class_ready_i,  // room for a message RxBufRdLat cycles on
     input  logic [NumClasses-1:0] rx_class_first_i,  // deterministic release pulls, read first
+    output logic                  rx_stream_held_o,  // the buffer holds a stream message
     output logic                  rx_valid_o,
     output msg_t                  rx_msg_o,
 
@@ -325,6 +326,8 @@ module ag_arb
       .class_data_o    (rx_class_data),
       .overflow_o      (rxbuf_overflow_o)
   );
+
+  assign rx_stream_held_o = rx_class_heads[CLS_STREAM] != '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -35,8 +35,14 @@ module ag_proto
     output msg_t [NumClasses-1:0] tx_msg_o,
     input logic [NumClasses-1:0] tx_ready_i,
     output logic [NumClasses-1:0] rx_class_ready_o,
+    output logic [NumClasses-1:0] rx_class_first_o,  // read ahead of the round robin
+    input logic rx_stream_held_i,  // the receive buffer holds a stream message
+    input logic rx_det_write_i,  // flagged stream message written into the receive buffer
     input logic rx_valid_i,
     input msg_t rx_msg_i,
+
+    // TIME
+    input logic [31:0] time_i,
 
     // AXI4 SUBORDINATE (local manager to far die)
     input  logic         s_axi_awvalid_i,
@@ -159,6 +165,7 @@ module ag_proto
     // EVENTS
     output logic [2:0] stream_drop_o,   // input beats dropped this cycle
     output logic       stream_abort_o,  // output packet ended by an abort beat
+    output logic       stream_late_o,   // flagged stream beat presented after its due cycle
     output logic [3:0] coh_lost_o,      // coherence messages dropped this cycle
     output logic       axi_down_o,      // link down for good, subordinate answers SLVERR
     output logic [1:0] axi_slverr_o,    // subordinate transactions completed with SLVERR
@@ -314,6 +321,8 @@ module ag_proto
   );
 
   // STREAM
+  logic stream_first;
+
   ag_stream #(
       .TxDepth(StreamTxDepth),
       .RxDepth(StreamRxDepth)
@@ -343,9 +352,17 @@ module ag_proto
       .rx_ready_o     (rx_class_ready_o[CLS_STREAM]),
       .rx_valid_i     (rx_valid_i && rx_class == CLS_STREAM),
       .rx_msg_i       (rx_msg_i),
+      .time_i         (time_i),
+      .rx_det_write_i (rx_det_write_i),
+      .rx_held_i      (rx_stream_held_i),
+      .rx_first_o     (stream_first),
       .drop_o         (stream_drop_o),
-      .abort_o        (stream_abort_o)
+      .abort_o        (stream_abort_o),
+      .late_o         (stream_late_o)
   );
+
+  // only the deterministic stream reads ahead
+  assign rx_class_first_o = NumClasses'(stream_first) << CLS_STREAM;
 
   // COHERENCE
   logic [CohLostW-1:0] req_lost;

@@ -38,26 +38,21 @@ module ag_stream
     input  logic rx_valid_i,
     input  msg_t rx_msg_i,
 
+    // DETERMINISTIC RELEASE
+    input  logic [31:0] time_i,
+    input  logic        rx_det_write_i,  // flagged stream message written into the receive buffer
+    input  logic        rx_held_i,       // the receive buffer holds a stream message
+    output logic        rx_first_o,      // read the stream ahead of the other classes
+
     // EVENTS
-    output logic [DropW-1:0] drop_o,  // input beats dropped this cycle
-    output logic             abort_o  // output packet ended by an abort beat
+    output logic [DropW-1:0] drop_o,   // input beats dropped this cycle
+    output logic             abort_o,  // output packet ended by an abort beat
+    output logic             late_o    // flagged beat presented after its due cycle
 );
 
   `include "ag_assert.svh"
 
   localparam int unsigned TxCountW = $clog2(TxDepth + 1);
-  localparam int unsigned RxCountW = $clog2(RxDepth + 1);
-  localparam int unsigned SettleW = $clog2(RxBufRdLat + 1);
-  localparam int unsigned RxRoom = RxBufRdLat + 1;
-
-  // beat as held in the output FIFO
-  typedef struct packed {
-    logic [511:0] data;
-    logic [63:0]  keep;
-    logic         last;
-    logic [7:0]   tid;
-    logic [7:0]   tdest;
-  } beat_t;
 
   // TRANSMIT
   logic                       tx_accept;
@@ -145,125 +140,39 @@ module ag_stream
   end
 
   // RECEIVE
-  // verilator lint_off UNUSEDSIGNAL
-  stream_msg_t                rx_in;  // due time and flag belong to the release path
-  // verilator lint_on UNUSEDSIGNAL
-  beat_t                      rx_beat;
-  beat_t                      rx_head;
-  logic                       rx_fifo_valid;
-  logic        [RxCountW-1:0] rx_count;
-  logic        [RxCountW-1:0] rx_count_next;
-  logic                       rx_pop;
-  logic                       rx_ready_q;
-  logic                       rx_open_q;
-  logic        [         7:0] rx_tid_q;
-  logic        [         7:0] rx_tdest_q;
-  logic        [ SettleW-1:0] settle_q;
-  logic                       check_q;
-  logic                       check_d;
-  logic                       abort_q;
-  logic                       abort_d;
-  logic                       abort_taken;
-  logic                       rx_room;
-
-  assign rx_in         = stream_msg_t'(rx_msg_i);
-  assign rx_beat.data  = rx_in.data;
-  assign rx_beat.keep  = rx_in.keep;
-  assign rx_beat.last  = rx_in.last;
-  assign rx_beat.tid   = rx_in.tid;
-  assign rx_beat.tdest = rx_in.tdest;
-
-  ag_msg_fifo #(
-      .Width($bits(beat_t)),
+  ag_time_release #(
       .Depth(RxDepth)
-  ) u_rx_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_i      (rx_valid_i),
-      .push_data_i (rx_beat),
-      .pop_i       (rx_pop),
-      .valid_o     (rx_fifo_valid),
-      .head_o      (rx_head),
-      .count_o     (rx_count),
-      .count_next_o(rx_count_next)
+  ) u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cold_start_i   (cold_start_i),
+      .time_i         (time_i),
+      .det_write_i    (rx_det_write_i),
+      .held_i         (rx_held_i),
+      .ready_o        (rx_ready_o),
+      .first_o        (rx_first_o),
+      .rx_valid_i     (rx_valid_i),
+      .rx_msg_i       (rx_msg_i),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tkeep_o (m_axis_tkeep_o),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tid_o   (m_axis_tid_o),
+      .m_axis_tdest_o (m_axis_tdest_o),
+      .abort_o        (abort_o),
+      .late_o         (late_o)
   );
-
-  // output mux, abort beat after the FIFO has drained
-  assign m_axis_tvalid_o = rx_fifo_valid || abort_q;
-  assign m_axis_tdata_o  = rx_fifo_valid ? rx_head.data : '0;
-  assign m_axis_tkeep_o  = rx_fifo_valid ? rx_head.keep : '0;
-  assign m_axis_tlast_o  = rx_fifo_valid ? rx_head.last : 1'b1;
-  assign m_axis_tid_o    = rx_fifo_valid ? rx_head.tid : rx_tid_q;
-  assign m_axis_tdest_o  = rx_fifo_valid ? rx_head.tdest : rx_tdest_q;
-
-  assign rx_pop          = rx_fifo_valid && m_axis_tready_i;
-  assign rx_room         = RxCountW'(RxDepth) - rx_count_next >= RxCountW'(RxRoom);
-  assign abort_taken     = !rx_fifo_valid && abort_q && m_axis_tready_i;
-
-  // Messages picked before the cold link-up arrive up to RxBufRdLat cycles later. The class is
-  // closed from then until the open packet, if any, has been ended, so the abort beat always
-  // follows every old beat and precedes every new one.
-  always_comb begin
-    check_d = check_q;
-    abort_d = abort_q && !abort_taken;
-    if (cold_start_i) begin
-      check_d = 1'b1;
-    end else if (check_q && settle_q == '0) begin
-      check_d = 1'b0;
-      abort_d = rx_open_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rx_open_q  <= 1'b0;
-      rx_tid_q   <= '0;
-      rx_tdest_q <= '0;
-      settle_q   <= '0;
-      check_q    <= 1'b0;
-      abort_q    <= 1'b0;
-      rx_ready_q <= 1'b0;
-    end else begin
-      if (rx_valid_i) begin
-        rx_open_q  <= !rx_in.last;
-        rx_tid_q   <= rx_in.tid;
-        rx_tdest_q <= rx_in.tdest;
-      end else if (abort_taken) begin
-        rx_open_q <= 1'b0;
-      end
-      if (cold_start_i) begin
-        settle_q <= SettleW'(RxBufRdLat);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end
-      check_q <= check_d;
-      abort_q <= abort_d;
-      rx_ready_q <= rx_room && !check_d && !abort_d;
-    end
-  end
-
-  assign rx_ready_o = rx_ready_q;
-  assign abort_o    = abort_taken;
 
   // ASSERTIONS
   `AG_ASSERT(InStable, s_axis_tvalid_i && !s_axis_tready_o |=> s_axis_tvalid_i || !$past
                        (s_axis_tvalid_i))
-  `AG_ASSERT(OutValidHeld, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o)
-  `AG_ASSERT(OutDataHeld, m_axis_tvalid_o && !m_axis_tready_i |=> $stable
-                          ({m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o, m_axis_tid_o,
-                            m_axis_tdest_o}))
   `AG_ASSERT(TxOfferHeld, tx_valid_o && !tx_ready_i && !cold_start_i |=> tx_valid_o)
   `AG_ASSERT(TxOfferStable, tx_valid_o && !tx_ready_i && !cold_start_i |=> $stable(tx_msg_o))
   // the whole queue is counted as dropped, so the arbiter must not take from it in that cycle
   `AG_ASSERT(NoTakeAtCold, !(tx_valid_o && tx_ready_i && cold_start_i))
-  `AG_ASSERT(RxRoomKept, rx_valid_i |-> rx_count < RxCountW'(RxDepth) || rx_pop)
-  `AG_ASSERT(AbortOnlyWhenOpen, abort_q |-> rx_open_q)
   `AG_ASSERT(NoAcceptWhileClosed, s_axis_tready_o && !drain_q |-> $past(link_up_i && enable_i))
-  `AG_ASSERT(RxClassRight, rx_valid_i |-> rx_in.head.cls == CLS_STREAM)
-  `AG_ASSERT_KNOWN(OutValidKnown, m_axis_tvalid_o)
   `AG_ASSERT_KNOWN(TxValidKnown, tx_valid_o)
   `AG_COVER(ColdWithOpenInput, cold_start_i && in_open_q)
-  `AG_COVER(AbortBeat, abort_taken)
 
 endmodule

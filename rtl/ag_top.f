@@ -7,6 +7,7 @@ rtl/ag_msg_fifo.sv
 rtl/ag_axi_track.sv
 rtl/ag_axi_sub.sv
 rtl/ag_axi_mgr.sv
+rtl/ag_time_release.sv
 rtl/ag_stream.sv
 rtl/ag_coh_class.sv
 rtl/ag_proto.sv

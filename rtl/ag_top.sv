@@ -305,6 +305,13 @@ module ag_top
   msg_t                                            class_rx_msg;
   logic             [           2:0]               stream_drop;
   logic                                            stream_abort;
+  logic                                            stream_late;
+  logic             [NumClasses-1:0]               class_rx_first;
+  logic                                            rx_stream_held;
+  // verilator lint_off UNUSEDSIGNAL
+  stream_msg_t                                     rx_msg_stream;  // class and flag only
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                            rx_det_write;
   logic             [           3:0]               coh_lost;
   logic                                            axi_down;
   logic             [           1:0]               axi_slverr;
@@ -538,13 +545,18 @@ module ag_top
       .rx_link_valid_i   (rx_link_valid),
       .rx_link_i         (rx_link),
       .rx_class_ready_i  (class_rx_ready),
-      .rx_class_first_i  ('0),                // no deterministic release yet
+      .rx_class_first_i  (class_rx_first),
+      .rx_stream_held_o  (rx_stream_held),
       .rx_valid_o        (class_rx_valid),
       .rx_msg_o          (class_rx_msg),
       .rxbuf_used_o      (rxbuf_used),
       .rxbuf_data_used_o (rxbuf_data_used),
       .rxbuf_overflow_o  (rxbuf_overflow)
   );
+
+  // A flagged stream message is read ahead from the cycle after its write.
+  assign rx_msg_stream = stream_msg_t'(rx_msg);
+  assign rx_det_write  = rx_msg_valid && rx_msg_stream.head.cls == CLS_STREAM && rx_msg_stream.det;
 
   ag_proto u_proto (
       .clk_i                (clk_i),
@@ -573,8 +585,12 @@ module ag_top
       .tx_msg_o             (class_tx_msg),
       .tx_ready_i           (class_tx_ready),
       .rx_class_ready_o     (class_rx_ready),
+      .rx_class_first_o     (class_rx_first),
+      .rx_stream_held_i     (rx_stream_held),
+      .rx_det_write_i       (rx_det_write),
       .rx_valid_i           (class_rx_valid),
       .rx_msg_i             (class_rx_msg),
+      .time_i               (time_o[31:0]),
       .axi_en_i             (axi_en),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
@@ -686,6 +702,7 @@ module ag_top
       .coh_rsp_rx_data_o    (coh_rsp_rx_data_o),
       .stream_drop_o        (stream_drop),
       .stream_abort_o       (stream_abort),
+      .stream_late_o        (stream_late),
       .coh_lost_o           (coh_lost),
       .axi_down_o           (axi_down),
       .axi_slverr_o         (axi_slverr),
@@ -697,5 +714,6 @@ module ag_top
   `AG_ASSERT(TimeCounts, $past(rst_n) |-> time_o == $past(time_o) + 1'b1, clk_i, rst_n)
   `AG_ASSERT_KNOWN(SbValidKnown, sb_tx_valid_o, clk_i, rst_n)
   `AG_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid_o, clk_i, rst_n)
+  `AG_COVER(StreamLate, stream_late, clk_i, rst_n)
 
 endmodule
