@@ -16,8 +16,10 @@ UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:1
 UNIT_REPLAY_TESTS := replay:nak:201 replay:stale:202 replay:timeout:203 replay:window:204 replay:wrap:205 \
   replay:receive:206 replay:outside:212 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 \
   replay:random:211
+UNIT_RELEASE_TESTS := release:tight:401 release:tight:402 release:wait:403 release:burst:404 release:mix:405 \
+  release:late:406 release:stall:407 release:reliable:408
 
-.PHONY: test-unit test-unit-rxbuf test-unit-lane test-unit-replay
+.PHONY: test-unit test-unit-rxbuf test-unit-lane test-unit-replay test-unit-release
 
 $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv $(UNIT_SRC)
 	mkdir -p $(UNIT_BUILD)/rxbuf
@@ -30,6 +32,10 @@ $(UNIT_BUILD)/lane/Vag_lane_tb: dv/unit/lane/ag_lane_tb.sv $(UNIT_SRC)
 $(UNIT_BUILD)/replay/Vag_replay_tb: dv/unit/replay/ag_replay_tb.sv $(UNIT_SRC)
 	mkdir -p $(UNIT_BUILD)/replay
 	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/replay --top-module ag_replay_tb -o Vag_replay_tb $<
+
+$(UNIT_BUILD)/release/Vag_release_tb: dv/unit/release/ag_release_tb.sv $(UNIT_SRC)
+	mkdir -p $(UNIT_BUILD)/release
+	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/release --top-module ag_release_tb -o Vag_release_tb $<
 
 # A run that ends without its own PASS line counts as failed, which covers a design assertion stopping the
 # simulation.
@@ -62,5 +68,9 @@ test-unit-lane: $(UNIT_BUILD)/lane/Vag_lane_tb
 test-unit-replay: $(UNIT_BUILD)/replay/Vag_replay_tb
 	$(call unit_run,$(UNIT_REPLAY_TESTS))
 
-test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb $(UNIT_BUILD)/replay/Vag_replay_tb
-	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS))
+test-unit-release: $(UNIT_BUILD)/release/Vag_release_tb
+	$(call unit_run,$(UNIT_RELEASE_TESTS))
+
+test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb $(UNIT_BUILD)/replay/Vag_replay_tb \
+  $(UNIT_BUILD)/release/Vag_release_tb
+	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS) $(UNIT_RELEASE_TESTS))
