@@ -903,9 +903,10 @@ own class. The queues are ``ag_msg_fifo`` instances, small flop FIFOs with flush
      - one slot, or five with data
 
 The input ready signals are flops, set from the previous cycle's link state, enable, cold start and the queue
-count after that cycle's transfers. A beat or message accepted in cycle t is offered to ``ag_arb`` in t + 1. A
-class takes messages from the receive buffer only while its output FIFO has room for three more, which covers
-the messages already picked during the ``RxBufRdLat`` cycles of the buffer read.
+count after that cycle's transfers. A beat or message accepted in cycle t is offered to ``ag_arb`` in t + 1. An
+AXI or coherence class takes messages from the receive buffer only while its output FIFO has room for three
+more, which covers the messages already picked during the ``RxBufRdLat`` cycles of the buffer read. The stream
+counts its reads in flight instead (see Release).
 
 At a cold start the stream input drops its queue and any beat accepted in that cycle, and a register remembers
 an open input packet so that its tail is accepted and dropped through TLAST. On the output a settle counter
@@ -968,6 +969,127 @@ responses until the due counters (AR and AW transfers less RLAST and B transfers
 
 Both ports wait ``RxBufRdLat`` cycles after a cold link-up, dropping messages picked before it.
 
+Release
+~~~~~~~
+
+The receive half of ``ag_stream`` is ``ag_time_release``. It keeps a FIFO of four beats in flops, each with
+its deterministic flag and due time, and its head drives ``m_axis``. An unflagged head is shown at once, as in
+reliable mode. A flagged head is shown while ``time_i`` minus its due time, taken as a signed 32-bit number,
+is zero or more. Beats leave in FIFO order whatever their flag, so order holds across flagged and unflagged
+beats, and a flagged beat that waits for its due cycle holds back every beat behind it.
+
+A flagged beat whose due time has already passed in the first cycle it is at the head is shown in that cycle,
+and ``late_o`` pulses once for it. A head that waited for its due cycle never pulses. A shown beat stays
+valid until it is taken, even if a slave's counter step moves ``time_i`` back below its due time.
+
+``m_axis_tvalid_o`` passes through the 32-bit compare of the head's due time with ``time_i``. This is the
+only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
+counter step.
+
+Reading ahead
+^^^^^^^^^^^^^
+
+The due time of a message in the receive buffer is known only after the read. The release therefore reads any
+stream message as soon as the FIFO can take it, and the beat waits for its due cycle in the FIFO. Two rules
+make the reads fast enough:
+
+* Read priority. ``ag_top`` decodes every flagged stream message that ``ag_flit`` writes into the buffer.
+  The release counts these messages from their write to their arrival from the read. While the count is
+  above zero it sets ``rd_first_i`` of the stream class, so the buffer reads the stream ahead of every other
+  class. In reliable traffic no message is flagged and the read order is the round robin, as before.
+* Exact room. Every cycle in which the ready flop is high and the buffer holds a stream message
+  (``rx_stream_held_o`` of ``ag_arb``, from the registered class count) is counted as a read. The ready
+  flop is set when the FIFO count of the next cycle plus the reads in flight is below four. With the
+  priority set, this count equals the buffer's own picks, so the FIFO reads again in the cycle after a beat
+  leaves. Without it the round robin may pass the stream over, and the count is one read too high for a
+  cycle, which only delays the stream.
+
+At a cold link-up the count of flagged messages is cleared with the buffer. Reads that arrive in the
+``RxBufRdLat`` cycles after it were picked before the flush and are not counted.
+
+.. list-table:: Release of a flagged message
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - w
+     - message on ``rx_msg_o`` of ``ag_flit`` and written into the buffer
+   * - w + 1
+     - stream class read first, read picked
+   * - w + 3
+     - ``rd_valid_o``, beat pushed into the FIFO
+   * - w + 4
+     - beat at the FIFO head, shown if its due cycle has come
+
+``DetReleaseLat`` in ``ag_pkg`` is therefore 4, and ``ag_det_bound`` adds it to the trained minimum.
+
+Sizing
+^^^^^^
+
+We claim that every flagged beat k written in cycle w with a due time d of at least w + 4 is shown exactly at
+d, as long as the link has no errors, the sink holds ``m_axis_tready_i`` high and the beats ahead of k were
+on time. Beat k is read in the first cycle from w + 1 in which every beat ahead has been read and the FIFO with
+its reads in flight holds fewer than four beats. That cycle is the latest of three:
+
+* w + 1. The beat then shows at w + 4, which is at most d.
+* The cycle after the read of beat k - 1. Beat k - 1 was read by its own due time minus 3, which is at most
+  d - 4, so beat k is read by d - 3 and shows by d.
+* The cycle after beat k - 4 leaves the FIFO. The sender accepts at most one beat per cycle, so the due times
+  of k - 4 to k - 1 are four different cycles before d, and beat k - 4 leaves by d - 4. Beat k is read by
+  d - 3 and shows by d.
+
+An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
+acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
+of four cycles (leave, ready, read, push). The stream share of at most two beats per flit time is not needed
+for the bound. It keeps the average below one beat every two cycles at x16, so in steady traffic the FIFO
+seldom fills.
+
+The bound starts at the first flagged message. Unflagged stream messages that still wait in the buffer when
+it is written are read ahead of it, so the first flagged beats after a change to deterministic mode can be
+late if the stream's reads were behind in reliable mode.
+
+Assertions: valid and data held until taken, reads in flight plus FIFO count within the four entries, every
+arriving read counted two cycles before, no flagged beat shown before its due cycle, a flagged beat one cycle
+before its due shown in the next cycle while the counter advances by one, a late beat shown at once and
+counted once, priority only with a flagged message counted, no wrap of that count, abort beats only for an
+open packet.
+
+``dv/unit/release/ag_release_tb.sv`` connects the release to a real ``ag_rxbuf``. A one-slot and a five-slot
+class fill the buffer alongside the stream and are read in 90% of cycles, and due times start near the 32-bit
+wrap. A stream beat written in cycle w gets the due time w + 4 plus a random slack, and never less than one
+more than the due time before it. Each flagged beat must show at its due cycle or, where the test allows late
+beats, after it with exactly one late pulse. ``make test-unit-release`` runs these tests:
+
+.. list-table:: Release unit tests (``make test-unit-release``)
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Test
+     - Traffic
+     - Result
+   * - ``tight`` (2 seeds)
+     - every beat flagged, slack 0, stream in 40% of cycles in bursts of up to 4
+     - 4,000 beats each, all on time
+   * - ``wait``
+     - slack 0 to 60, so beats wait in the FIFO and in the buffer
+     - 4,000 on time
+   * - ``burst``
+     - bursts of up to 24 back-to-back beats, slack 0 to 2
+     - 4,000 on time
+   * - ``mix``
+     - 70% flagged, slack 0 to 20
+     - all 2,738 flagged beats on time
+   * - ``late``
+     - 10% of flagged beats given a due time that has passed or is too near
+     - no early beat, 1,279 late, each with one pulse
+   * - ``stall``
+     - sink ready in 70% of cycles
+     - no early beat, 3,372 late, each with one pulse
+   * - ``reliable``
+     - no flagged beat, sink ready in 80% of cycles
+     - order kept, priority never set
+
 ag_regs
 -------
 
@@ -1020,6 +1142,6 @@ Later work
 
 Two parts of the requirements are not built:
 
-- Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
-  stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
-  ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
+- Deterministic latency and time (``ag_time``): sync and sync acknowledge control flits, the stream share tier
+  in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and ``STREAM_SHARE``,
+  ``TRAINED_MIN`` and the late counter. The release of flagged beats is built (see Release).
