@@ -299,6 +299,12 @@ module ag_top
   msg_t                                             class_rx_msg;
   logic             [            2:0]               stream_drop;
   logic                                             stream_abort;
+  logic             [ NumClasses-1:0]               class_rx_first;
+  logic                                             rx_stream_held;
+  // verilator lint_off UNUSEDSIGNAL
+  stream_msg_t                                      rx_msg_stream;  // class and flag only
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                             rx_det_write;
   logic             [            3:0]               coh_lost;
   logic                                             axi_down;
   logic             [            1:0]               axi_slverr;
@@ -371,7 +377,6 @@ module ag_top
   // drain wait before a control flit.
   assign trained_min = '0;
   assign tx_drain    = '1;
-  assign det_late    = 1'b0;
 
   always_comb begin
     train_cfg             = cfg;
@@ -577,13 +582,18 @@ module ag_top
       .rx_link_valid_i   (rx_link_valid),
       .rx_link_i         (rx_link),
       .rx_class_ready_i  (class_rx_ready),
-      .rx_class_first_i  ('0),                // no deterministic release yet
+      .rx_class_first_i  (class_rx_first),
+      .rx_stream_held_o  (rx_stream_held),
       .rx_valid_o        (class_rx_valid),
       .rx_msg_o          (class_rx_msg),
       .rxbuf_used_o      (rxbuf_used),
       .rxbuf_data_used_o (rxbuf_data_used),
       .rxbuf_overflow_o  (rxbuf_overflow)
   );
+
+  // A flagged stream message is read ahead from the cycle after its write.
+  assign rx_msg_stream = stream_msg_t'(rx_msg);
+  assign rx_det_write  = rx_msg_valid && rx_msg_stream.head.cls == CLS_STREAM && rx_msg_stream.det;
 
   ag_proto u_proto (
       .clk_i                (clk_i),
@@ -612,8 +622,12 @@ module ag_top
       .tx_msg_o             (class_tx_msg),
       .tx_ready_i           (class_tx_ready),
       .rx_class_ready_o     (class_rx_ready),
+      .rx_class_first_o     (class_rx_first),
+      .rx_stream_held_i     (rx_stream_held),
+      .rx_det_write_i       (rx_det_write),
       .rx_valid_i           (class_rx_valid),
       .rx_msg_i             (class_rx_msg),
+      .time_i               (time_o[31:0]),
       .axi_en_i             (axi_en),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
@@ -725,6 +739,7 @@ module ag_top
       .coh_rsp_rx_data_o    (coh_rsp_rx_data_o),
       .stream_drop_o        (stream_drop),
       .stream_abort_o       (stream_abort),
+      .stream_late_o        (det_late),
       .coh_lost_o           (coh_lost),
       .axi_down_o           (axi_down),
       .axi_slverr_o         (axi_slverr),
