@@ -2,6 +2,9 @@
 localparam int unsigned CtrlTimeMaster = 5;
 localparam int unsigned CtrlSync = 6;
 localparam int unsigned StatusSynced = 12;
+localparam int unsigned StatusDetOpen = 13;
+localparam int unsigned CtrlDetMode = 4;
+localparam int unsigned ErrDetRefused = 7;
 
 function automatic longint unsigned time_gap();
   logic [StampW-1:0] a;
@@ -33,6 +36,53 @@ task automatic check_time_agree(input string when);
     repeat (100 + $urandom % 200) @(posedge clk);
   end
   if (worst > 1) tb_error($sformatf("time counters %0d cycles apart %s", worst, when));
+endtask
+
+task automatic wait_status_bit(input int unsigned die, input int unsigned bit_index, input bit want,
+                               input longint unsigned limit, input string when);
+  logic [31:0] value;
+  longint unsigned start;
+  start = cycle;
+  reg_read(die, RegStatus, value);
+  while (value[bit_index] != want && cycle - start < limit) reg_read(die, RegStatus, value);
+  if (value[bit_index] != want)
+    tb_error($sformatf("die %s: STATUS bit %0d not %0b within %0d cycles %s", die_name(die), bit_index, want, limit,
+                       when));
+endtask
+
+// a refused write keeps the old value and sets ERR_STATUS.det_refused, an accepted one sets nothing
+task automatic det_write_check(input int unsigned die, input logic [11:0] addr, input logic [31:0] data,
+                               input bit accept, input logic [31:0] expect_value);
+  logic [31:0] value;
+  reg_write(die, RegErrStatus, 32'h1 << ErrDetRefused);
+  reg_write(die, addr, data);
+  reg_read(die, addr, value);
+  if (value != expect_value)
+    tb_error($sformatf("die %s: register %03h reads %0d after writing %0d, expected %0d", die_name(die), addr, value,
+                       data, expect_value));
+  reg_read(die, RegErrStatus, value);
+  if (value[ErrDetRefused] == accept)
+    tb_error($sformatf("die %s: ERR_STATUS.det_refused %0b after writing %0d to %03h", die_name(die),
+                       value[ErrDetRefused], data, addr));
+endtask
+
+task automatic check_det_writes(input int unsigned die);
+  logic [31:0] min;
+  logic [31:0] low;
+  reg_read(die, RegTrainedMin, min);
+  low = (min > 24) ? min : 24;
+  det_write_check(die, RegDetN, 32'd64, min <= 64, 32'd64);
+  det_write_check(die, RegDetN, 32'd23, 0, 32'd64);
+  det_write_check(die, RegDetN, 32'd65, 0, 32'd64);
+  if (low <= 64) begin
+    det_write_check(die, RegDetN, low, 1, low);
+    if (low > 24) det_write_check(die, RegDetN, low - 1, 0, low);
+    det_write_check(die, RegDetN, 32'd64, 1, 32'd64);
+  end
+  det_write_check(die, RegStreamShare, 32'd0, 0, 32'd2);
+  det_write_check(die, RegStreamShare, 32'd3, 0, 32'd2);
+  det_write_check(die, RegStreamShare, 32'd1, 1, 32'd1);
+  det_write_check(die, RegStreamShare, 32'd2, 1, 32'd2);
 endtask
 
 // one die is master, the dies leave reset at different cycles, and the counters must agree after sync
@@ -83,6 +133,25 @@ task automatic test_time_sync();
   reg_read(DieA, RegCtrl, value);
   if (value != ctrl_master) tb_error($sformatf("CTRL reads %08h after CTRL.sync, expected %08h", value, ctrl_master));
   check_time_agree("after CTRL.sync");
+
+  // DET_N and STREAM_SHARE refusals
+  check_det_writes(DieA);
+
+  // deterministic mode on both dies: acceptance opens once synced, and closes for a sync
+  for (int d = 0; d < NumDies; d++) begin
+    value = (d == DieA) ? ctrl_master : CtrlReset;
+    value[CtrlDetMode] = 1'b1;
+    reg_write(d, RegCtrl, value);
+  end
+  for (int d = 0; d < NumDies; d++) wait_status_bit(d, StatusDetOpen, 1'b1, 2000, "after det_mode was set");
+  value = ctrl_master;
+  value[CtrlDetMode] = 1'b1;
+  reg_write(DieA, RegCtrl, value | (32'h1 << CtrlSync));
+  wait_status_bit(DieA, StatusDetOpen, 1'b0, 200, "on the master after CTRL.sync");
+  wait_status_bit(DieA, StatusDetOpen, 1'b1, 5000, "on the master after the sync exchange");
+  for (int d = 0; d < NumDies; d++) reg_write(d, RegCtrl, (d == DieA) ? ctrl_master : CtrlReset);
+  for (int d = 0; d < NumDies; d++) wait_status_bit(d, StatusDetOpen, 1'b0, 200, "after det_mode was cleared");
+  check_time_agree("after the deterministic-mode sync");
 
   // CTRL.sync on the slave has no effect
   reg_write(DieB, RegCtrl, CtrlReset | (32'h1 << CtrlSync));
