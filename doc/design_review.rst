@@ -91,7 +91,7 @@ is not built yet, the row says which.
      - Nak word insertion and detection in the lane testbench (``lane_nak``). ``replay_start_x16_short``,
        ``replay_start_x16_long``, ``replay_start_x8_short``, ``replay_start_x8_long``,
        ``replay_start_x4_short`` and ``replay_start_x4_long`` measure the nak decision to the first resent
-       word against ``RTT.rtt`` + 8.
+       word against ``RTT.rtt`` + 8, and ``replay_hold_*`` the same with the nak word behind a sync flit.
    * - R10
      - Mixed traffic at x16 owes credits for several classes on most flits. A credit link message sent first
        cuts data beats per flit from three to two.

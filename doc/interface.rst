@@ -1015,9 +1015,9 @@ testbench observes both ends on the sender's ``lane_tx_o``. With ``F`` the first
 the receiver takes (good, with the up flag), ``L`` the cycle of the first word of ``F`` on the sender's
 ``lane_tx_o``, ``D`` and ``R`` the ``RTT.one_way`` and ``RTT.rtt`` fields and ``W`` the flit time (4, 8 or 16
 cycles), the nak decision is cycle ``L + D + W + 2``, and the first resent word must appear by cycle
-``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit. While up, a die sends
-a control flit only as an echo of a ping, and no die pings while up, so that case cannot arise until the time
-sync is built.
+``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit, which happens while
+up when the decision falls while a sync or sync acknowledge of the receiving die is between its stamp and its
+launch.
 
 Reset
 -----

@@ -246,9 +246,16 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - 311 to 316
      - x16, x8 and x4, each on a 3-cycle and a 41-cycle wire: 24 corrupted payload flits, and from the nak
        decision to the first resent word, both read on the sender's lanes as the specification's Replay start
-       section sets out, at most ``RTT.rtt`` plus 8 cycles. The case of a nak word waiting behind a control
-       flit cannot be forced while the link is up, because no die pings then
+       section sets out, at most ``RTT.rtt`` plus 8 cycles
      - worst case, the bound, the arrival of that word at the receiver
+   * - ``replay_hold_*``
+     - 331 to 336
+     - the same widths and wires, with the receiving die time master: 48 corrupted payload flits, each with a
+       ``CTRL.sync`` write timed so that the sync flit is between its stamp and its launch at the nak decision.
+       A sample counts as held when the wire shows the sync flit starting at or after the decision and the nak
+       word after it, later than in every sample without a control flit nearby. At least one held sample, and
+       every sample within ``RTT.rtt`` plus 8 cycles
+     - worst case of the held samples and of all, the bound, held and free samples, decision to nak word
    * - ``replay_wrap``
      - 321
      - corrupted flits placed so that the replay crosses sequence 255 to 0

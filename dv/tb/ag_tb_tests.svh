@@ -424,6 +424,7 @@ class ag_tb_tests;
 
   // replay
   `include "tests/ag_tb_test_replay.svh"
+  `include "tests/ag_tb_test_replay_hold.svh"
 
   // AXI bridge
   `include "tests/ag_tb_test_axi.svh"
@@ -497,6 +498,12 @@ class ag_tb_tests;
       "replay_start_x8_long":   test_replay_start(WIDTH_X8, 40);
       "replay_start_x4_short":  test_replay_start(WIDTH_X4, 2);
       "replay_start_x4_long":   test_replay_start(WIDTH_X4, 40);
+      "replay_hold_x16_short":  test_replay_start_hold(WIDTH_X16, 2);
+      "replay_hold_x16_long":   test_replay_start_hold(WIDTH_X16, 40);
+      "replay_hold_x8_short":   test_replay_start_hold(WIDTH_X8, 2);
+      "replay_hold_x8_long":    test_replay_start_hold(WIDTH_X8, 40);
+      "replay_hold_x4_short":   test_replay_start_hold(WIDTH_X4, 2);
+      "replay_hold_x4_long":    test_replay_start_hold(WIDTH_X4, 40);
       "replay_wrap":            test_replay_wrap();
       "replay_lane_kill":       test_replay_lane_kill();
       "replay_credit":          test_replay_credit();

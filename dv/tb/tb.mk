@@ -45,6 +45,8 @@ TB_TESTS += align_wait:131
 TB_TESTS += replay_goodput:301
 TB_TESTS += replay_start_x16_short:311 replay_start_x16_long:312 replay_start_x8_short:313
 TB_TESTS += replay_start_x8_long:314 replay_start_x4_short:315 replay_start_x4_long:316
+TB_TESTS += replay_hold_x16_short:331 replay_hold_x16_long:332 replay_hold_x8_short:333
+TB_TESTS += replay_hold_x8_long:334 replay_hold_x4_short:335 replay_hold_x4_long:336
 TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrain:324 replay_widen:325
 TB_TESTS += replay_idle:326 replay_window:327
 

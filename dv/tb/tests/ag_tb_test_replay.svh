@@ -40,8 +40,10 @@ function automatic int unsigned injected_all(input int unsigned dir);
   return u_phy.flit_error_count(dir, -1);
 endfunction
 
-task automatic bring_up_wire(input width_e max_width, input int unsigned delay, input int unsigned dead_lanes);
+task automatic bring_up_wire(input width_e max_width, input int unsigned delay, input int unsigned dead_lanes,
+                             input bit even_skew = 0);
   draw_phy(1'b0, dead_lanes, 1'b0);
+  if (even_skew) for (int p = 0; p < NumLanes; p++) u_phy.skew[1][p] = u_phy.skew[0][p];
   wire_delay = delay;
   for (int d = 0; d < NumDirs; d++) u_phy.wire_delay[d] = delay;
   reset_both(16);
@@ -57,11 +59,17 @@ endtask
 task automatic corrupt_and_wait(input int unsigned dir, output int unsigned error_index, output int restart_index);
   int unsigned prior;
   int unsigned logged;
-  longint unsigned start;
-  int unsigned seq;
   prior = u_phy.flit_errors[dir].size();
   logged = (dir == 0) ? u_mon_ab.restart_log.size() : u_mon_ba.restart_log.size();
   u_phy.corrupt_next(dir, int'(FLIT_PAYLOAD), -1, 1);
+  wait_replay(dir, prior, logged, error_index, restart_index);
+endtask
+
+// wait for an armed corruption to hit, then for the replay of its sequence
+task automatic wait_replay(input int unsigned dir, input int unsigned prior, input int unsigned logged,
+                           output int unsigned error_index, output int restart_index);
+  longint unsigned start;
+  int unsigned seq;
   start = cycle;
   while (u_phy.flit_errors[dir].size() == prior && cycle - start < 5000) @(posedge clk);
   error_index = prior;
@@ -189,20 +197,27 @@ int unsigned start_samples;
 task automatic replay_start_sample(input int unsigned dir, input width_e width);
   int unsigned error_index;
   int restart_index;
-  longint unsigned error_at;
   longint unsigned reveal_at;
+  int tx;
+  corrupt_and_wait(dir, error_index, restart_index);
+  if (restart_index < 0) return;
+  void'(replay_start_check(dir, width, error_index, restart_index, reveal_at, tx));
+endtask
+
+// nak decision to first resent word for one corrupted flit, checked against the bound
+function automatic bit replay_start_check(input int unsigned dir, input width_e width, input int unsigned error_index,
+                                          input int restart_index, output longint unsigned reveal_at, output int tx);
+  longint unsigned error_at;
   longint unsigned replay_at;
   int reveal_kind;
   int loop;
-  int tx;
   int bound;
   int one_way;
-  corrupt_and_wait(dir, error_index, restart_index);
-  if (restart_index < 0) return;
   error_at = u_phy.flit_errors[dir][error_index].at;
   replay_at = (dir == 0) ? u_mon_ab.restart_log[restart_index].at : u_mon_ba.restart_log[restart_index].at;
   reveal_at = 0;
   reveal_kind = -1;
+  tx = 0;
   if (dir == 0) begin
     foreach (u_mon_ab.start_log[i])
       if (u_mon_ab.start_log[i].at > error_at) begin
@@ -220,7 +235,7 @@ task automatic replay_start_sample(input int unsigned dir, input width_e width);
   end
   if (reveal_kind < 0) begin
     tb_error($sformatf("%s: no flit seen after the corrupted one", dir_name(dir)));
-    return;
+    return 0;
   end
   one_way = int'(rtt[dir][31:16]);
   loop = int'(replay_at - reveal_at) - int'(flit_cycles(width)) - 2;
@@ -232,7 +247,8 @@ task automatic replay_start_sample(input int unsigned dir, input width_e width);
   if (tx > bound)
     tb_error($sformatf("%s: first resent word of flit %0d on the lanes %0d cycles after the nak decision, bound %0d",
                        dir_name(dir), u_phy.flit_errors[dir][error_index].seq, tx, bound));
-endtask
+  return 1;
+endfunction
 
 task automatic test_replay_start(input width_e max_width, input int unsigned delay);
   replay_counts_t counts[NumDies];
