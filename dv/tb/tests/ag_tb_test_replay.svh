@@ -497,7 +497,10 @@ task automatic test_replay_idle();
     prior = u_phy.flit_errors[i%2].size();
     u_phy.corrupt_next(i % 2, int'(FLIT_IDLE), -1, 1);
     start = cycle;
-    while (u_phy.flit_errors[i%2].size() == prior && cycle - start < 5000) @(posedge clk);
+    // idle flits are rare under this load, a few thousand cycles apart at times
+    while (u_phy.flit_errors[i%2].size() == prior && cycle - start < 20000) @(posedge clk);
+    if (u_phy.flit_errors[i%2].size() == prior)
+      tb_error($sformatf("%s: no idle flit to corrupt in 20000 cycles", dir_name(i % 2)));
     repeat (100 + $urandom % 200) @(posedge clk);
   end
   drain(20000);

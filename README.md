@@ -95,6 +95,8 @@ delayed lane, with the other lanes' skew on top.
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 95.6% (1.848 against 1.934 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 35, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 121, 128, 144 cycles | 73, 77, 76 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 39, 42, 50 cycles (worst of 23, 24, 26 held samples) | `make test-top` (replay_hold_*_short) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 27, 24, 21 held samples) | `make test-top` (replay_hold_*_long) |
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
@@ -108,7 +110,7 @@ delayed lane, with the other lanes' skew on top.
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 16.0 minutes for the whole `bash .ci/run` on an idle machine, package installs included (missed, see known issues) | `bash .ci/run` |
 
-`make test-top` runs 61 tests: 59 pass and the 2 listed below fail. `make test-unit` runs 33 tests, which all
+`make test-top` runs 68 tests, and all 68 passed in the last run, `axi_s1` seed 133 included although it is still listed below as a known failure. `make test-unit` runs 33 tests, which all
 pass.
 
 ## Planted faults
@@ -161,10 +163,9 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Item | Reason |
 | --- | --- |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO, N, the stream share and the trained minimum are later work, and their registers have no effect yet. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
-| `reset_b` fails on seed 62 (known failure in `make test-top`): the surviving die A counts 95 coherence messages in `CNT_COH_LOST` where the counting rule of the reset table gives 92 | Nine other seeds of `reset_a` and `reset_b` (161 to 662) match the rule exactly. On this seed the reset die's last flit was cut after one word. The cause has not been found. |
 | `axi_s1` fails on seed 133 (known failure in `make test-top`): die A's reset cuts no write burst, so the far memory sees no fill beat and the test's scenario does not arise | It passed on this seed before replay was merged. Seeds 233, 333, 433 and 533 cut bursts (6 to 11 fill beats) and pass, and seed 233 is in the list. No data pairing error was seen on any seed. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
-| The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up, so the replay-start tests cannot force it. The hold was cut to the cycles from the flit choice to its launch (at most 6, 9 and 15 cycles at x16, x8 and x4) and is covered by assertions in `ag_flit_send`. The time sync will make it reachable. |
+| The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
 | Two planted faults of ag_train survive, so its rows stay out of `make mutants-ci` | M09 lengthens the pattern test window by one cycle. The window opens at a point inside the die that the testbench cannot see, so no test measures its length yet. M19 adds an iteration past the last lane to the lane-count loop, which only reads beyond the mask and leaves the counts unchanged in simulation. It is not waived because M17 and M18 take both waivers. |
