@@ -9,6 +9,7 @@ module ag_arb
     input credit_adv_t                       peer_adv_i,
     input credit_adv_t                       local_adv_i,
     input logic        [NumClasses-1:0][3:0] weight_i,
+    input logic                              det_mode_i,
 
     // TRANSMIT QUEUE HEADS FROM AG_PROTO
     input  logic [NumClasses-1:0] tx_valid_i,
@@ -18,9 +19,14 @@ module ag_arb
     // TO AG_FLIT
     output logic pick_valid_o,
     output msg_t pick_msg_o,
+    output logic pick_kept_o,  // a flagged stream beat for the slots kept in the next flit
     output logic pick_held_o,  // a message waits in the stage, link up or not
     input logic pick_ready_i,
     input logic [3:0] pack_slots_free_i,
+
+    // DETERMINISTIC STREAM
+    output logic [StreamBankW-1:0] stream_bank_o,  // stream credits held for accepted beats
+    output logic stream_staged_o,  // the stage holds a stream message
     output logic hdr_credit_valid_o,
     output credit_code_t hdr_credit_class_o,
     output logic [CreditW-1:0] hdr_credit_count_o,
@@ -67,31 +73,54 @@ module ag_arb
     end
   end
 
+  // DETERMINISTIC STREAM HEAD
+  // A flagged beat skips the stage and the round robin. It goes from the queue head into the slots its flit
+  // keeps for the stream, with a credit taken earlier into the bank, in the cycle after its acceptance.
+  // verilator lint_off UNUSEDSIGNAL
+  stream_msg_t stream_head;  // flag only
+  // verilator lint_on UNUSEDSIGNAL
+  logic        stream_flagged;
+  logic        direct_valid;
+  logic        direct_take;
+
+  assign stream_head    = stream_msg_t'(tx_msg_i[CLS_STREAM]);
+  assign stream_flagged = tx_valid_i[CLS_STREAM] && stream_head.det;
+
   // OUTPUT STAGE
   // One registered message towards ag_flit. It is offered only while it fits the flit being packed, so
   // pick_valid_o can fall without a transfer when the flit runs out of room.
-  logic         stage_valid_q;
-  msg_t         stage_msg_q;
-  logic   [2:0] stage_len_q;
-  logic         stage_spare_q;  // link message picked for a flit tail
-  logic         stage_accept;
-  logic         stage_drop;
-  logic         stage_open;
-  slots_t       free_after;
+  logic                     stage_valid_q;
+  msg_t                     stage_msg_q;
+  logic   [            2:0] stage_len_q;
+  logic                     stage_spare_q;  // link message picked for a flit tail
+  logic                     stage_offer;
+  logic                     stage_accept;
+  logic                     stage_drop;
+  logic                     stage_open;
+  logic                     stage_stream;
+  slots_t                   free_after;
+  logic   [StreamBankW-1:0] bank_q;
+  logic                     bank_fill;
+  logic                     bank_flush;
 
   // The flit a tail link message was picked for can close on its message cap or go to the sender before the
   // message is placed. If data messages were waiting in the cycle before, the message is then dropped rather
   // than opening the next flit, where it would cost one of them its slots, and its counts are owed again.
   // Without waiting data it opens the next flit, so light traffic still returns every counter at once.
-  logic         data_waiting_q;
+  logic                     data_waiting_q;
 
   assign stage_drop = stage_valid_q && stage_spare_q && link_up_i && data_waiting_q
                       && (pack_slots_free_i > SpareSlotsMax);
-  assign pick_valid_o = stage_valid_q && link_up_i && !stage_drop
-                        && (slots_t'(stage_len_q) <= pack_slots_free_i);
-  assign pick_msg_o = stage_msg_q;
+  assign stage_stream = stage_valid_q && (stage_msg_q[ClassW-1:0] == ClassW'(CLS_STREAM));
+  assign direct_valid = stream_flagged && link_up_i && !cold_start_i && (bank_q != '0) && !stage_stream;
+  assign stage_offer = stage_valid_q && link_up_i && !stage_drop && !direct_valid
+                       && (slots_t'(stage_len_q) <= pack_slots_free_i);
+  assign pick_valid_o = direct_valid || stage_offer;
+  assign pick_msg_o = direct_valid ? tx_msg_i[CLS_STREAM] : stage_msg_q;
+  assign pick_kept_o = direct_valid;
   assign pick_held_o = stage_valid_q;
-  assign stage_accept = pick_valid_o && pick_ready_i;
+  assign direct_take = direct_valid && pick_ready_i;
+  assign stage_accept = stage_offer && pick_ready_i;
   assign stage_open = !stage_valid_q || stage_accept || stage_drop;
   assign free_after = pack_slots_free_i - (stage_accept ? slots_t'(stage_len_q) : '0);
 
@@ -116,6 +145,11 @@ module ag_arb
         data_return[c] = code_return[c-DataCodeClass+DataCodeBase];
       end
     end
+    // bank credits left over after deterministic mode go back to the mirrors
+    if (bank_flush) begin
+      head_return[CLS_STREAM] = head_return[CLS_STREAM] + return_t'(bank_q);
+      data_return[CLS_STREAM] = data_return[CLS_STREAM] + return_t'(bank_q);
+    end
   end
 
   // SENDER CREDITS
@@ -126,6 +160,8 @@ module ag_arb
   class_vec_t credit_ok;
   class_vec_t data_take;
   class_vec_t data_credit_take;
+  class_vec_t head_take_all;
+  class_vec_t data_take_all;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
@@ -135,6 +171,8 @@ module ag_arb
 
   assign credit_ok        = head_ok & (~needs_data | data_ok);
   assign data_credit_take = data_take & needs_data;
+  assign head_take_all    = data_take | (class_vec_t'(bank_fill) << CLS_STREAM);
+  assign data_take_all    = data_credit_take | (class_vec_t'(bank_fill) << CLS_STREAM);
 
   ag_credit_tx u_head_credit (
       .clk_i     (clk_i),
@@ -142,7 +180,7 @@ module ag_arb
       .load_i    (cold_start_i),
       .adv_i     (peer_adv_i.head),
       .return_i  (head_return),
-      .take_i    (data_take),
+      .take_i    (head_take_all),
       .eligible_o(head_ok)
   );
 
@@ -152,7 +190,7 @@ module ag_arb
       .load_i    (cold_start_i),
       .adv_i     (peer_adv_i.data),
       .return_i  (data_return),
-      .take_i    (data_credit_take),
+      .take_i    (data_take_all),
       .eligible_o(data_ok)
   );
 
@@ -167,7 +205,7 @@ module ag_arb
 
   always_comb begin
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      waiting[c] = tx_valid_i[c] && credit_ok[c];
+      waiting[c] = tx_valid_i[c] && credit_ok[c] && !((c == 32'(CLS_STREAM)) && stream_head.det);
       fits[c]    = (free_after == '0) || (slots_t'(tx_head[c].len) <= free_after);
     end
     candidate = waiting & fits & {NumClasses{can_pick}};
@@ -222,14 +260,45 @@ module ag_arb
                         && !(beat_aligned && ((waiting & full_size) != '0));
   assign link_pick = can_pick && (spare_send || urgent_send);
 
+  // STREAM CREDIT BANK
+  // In deterministic mode the share tier keeps up to StreamBankDepth stream credits of each kind taken ahead,
+  // so an accepted beat never waits for credit. A fill uses the take port of the mirrors and goes ahead of
+  // the round robin. Leaving the mode returns what is left once no flagged beat needs it. The flush waits
+  // for a cycle without a link credit message, whose counts could otherwise overflow the return sum.
+  logic [StreamBankW-1:0] bank_d;
+
+  assign bank_fill = det_mode_i && link_up_i && !cold_start_i
+                     && (bank_q < StreamBankW'(StreamBankDepth))
+                     && head_ok[CLS_STREAM] && data_ok[CLS_STREAM];
+  assign bank_flush = !det_mode_i && (bank_q != '0) && !stream_flagged && !rx_link_valid_i
+                      && !cold_start_i;
+
+  always_comb begin
+    bank_d = bank_q + StreamBankW'(bank_fill) - StreamBankW'(direct_take);
+    if (bank_flush || cold_start_i) begin
+      bank_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+    end else begin
+      bank_q <= bank_d;
+    end
+  end
+
+  assign stream_bank_o   = bank_q;
+  assign stream_staged_o = stage_stream;
+
   // PICK ORDER
-  // Link credit messages first, then the weighted round robin over data classes.
+  // Link credit messages first, then the stream bank, then the weighted round robin over data classes.
   class_vec_t wrr_grant;
   logic       data_pick;
 
-  assign data_pick  = can_pick && !link_pick && (candidate != '0);
+  assign data_pick  = can_pick && !link_pick && !bank_fill && (candidate != '0);
   assign data_take  = data_pick ? wrr_grant : '0;
-  assign tx_ready_o = data_take;
+  assign tx_ready_o = data_take | (class_vec_t'(direct_take) << CLS_STREAM);
 
   ag_wrr #(
       .Num    (NumClasses),
@@ -330,9 +399,11 @@ module ag_arb
 `ifndef SYNTHESIS
   // verilator lint_off UNUSEDSIGNAL
   msg_head_t pick_head;  // reserved bit not checked
+  msg_head_t stage_head;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign pick_head = msg_head_t'(pick_msg_o[$bits(msg_head_t)-1:0]);
+  assign pick_head  = msg_head_t'(pick_msg_o[$bits(msg_head_t)-1:0]);
+  assign stage_head = msg_head_t'(stage_msg_q[$bits(msg_head_t)-1:0]);
 
   `AG_ASSERT(RxNoOverflow, !rxbuf_overflow_o)
   `AG_ASSERT(
@@ -341,18 +412,23 @@ module ag_arb
   `AG_ASSERT(LinkIsCredit, rx_link_valid_i |-> rx_link_i.op == LINK_CREDIT)
   `AG_ASSERT(DataTakeOnlyForData, (data_credit_take & ~DataClasses) == '0)
   `AG_ASSERT(PickOnlyWhenUp, pick_valid_o |-> link_up_i)
-  `AG_ASSERT(PickFits, pick_valid_o |-> slots_t'(pick_head.len) <= pack_slots_free_i)
+  `AG_ASSERT(PickFits, stage_offer |-> slots_t'(pick_head.len) <= pack_slots_free_i)
+  `AG_ASSERT(KeptIsFlaggedStream, pick_kept_o |-> pick_head.cls == CLS_STREAM && stream_head.det)
+  `AG_ASSERT(BankBound, bank_q <= StreamBankW'(StreamBankDepth))
+  `AG_ASSERT(BankCoversDirect, direct_take |-> bank_q != '0)
+  `AG_ASSERT(FillNotWithPick, !(bank_fill && data_pick))
   `AG_ASSERT(PickClass,
-             stage_valid_q |-> (32'(pick_head.cls) < NumClasses) || (pick_head.cls == CLS_LINK))
-  `AG_ASSERT(PickLenMatches, stage_valid_q |-> pick_head.len == stage_len_q)
+             stage_valid_q |-> (32'(stage_head.cls) < NumClasses) || (stage_head.cls == CLS_LINK))
+  `AG_ASSERT(PickLenMatches, stage_valid_q |-> stage_head.len == stage_len_q)
   `AG_ASSERT(PickHeld, stage_valid_q && !stage_accept && !stage_drop && !cold_start_i |=> $stable
-                       (pick_msg_o))
+                       (stage_msg_q))
   `AG_ASSERT(NoPickWhileDown, !link_up_i |-> tx_ready_o == '0)
-  `AG_ASSERT(ReadyOneHot, $onehot0(tx_ready_o))
+  `AG_ASSERT(ReadyOneHot, $onehot0(data_take))
+  `AG_ASSERT(StreamOnePath, !(data_take[CLS_STREAM] && direct_take))
   `AG_ASSERT(ReadyNeedsValid, (tx_ready_o & ~tx_valid_i) == '0)
   `AG_ASSERT(StageLenKnown, stage_valid_q |-> stage_len_q inside {[3'd1 : 3'd5]})
   `AG_ASSERT(LinkNeedsRoom, link_pick |-> free_after != '0)
-  `AG_ASSERT(SpareIsLink, stage_spare_q |-> stage_valid_q && pick_head.cls == CLS_LINK)
+  `AG_ASSERT(SpareIsLink, stage_spare_q |-> stage_valid_q && stage_head.cls == CLS_LINK)
   `AG_ASSERT_KNOWN(PickValidKnown, pick_valid_o)
   `AG_ASSERT_KNOWN(TxReadyKnown, tx_ready_o)
   `AG_ASSERT_KNOWN(RxValidKnown, rx_valid_o)
@@ -373,6 +449,8 @@ module ag_arb
   `AG_COVER(PickForNextFlit, data_pick && free_after == '0)
   `AG_COVER(BackToBackSameClass, tx_ready_o != '0 && $past(tx_ready_o) == tx_ready_o)
   `AG_COVER(HeadCreditWithoutData, (tx_valid_i & needs_data & head_ok & ~data_ok) != '0)
+  `AG_COVER(DirectBesideStage, direct_take && stage_valid_q)
+  `AG_COVER(BankFlushed, bank_flush)
 `endif
 
 endmodule

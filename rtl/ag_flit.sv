@@ -23,6 +23,7 @@ module ag_flit
     // MESSAGES FROM AG_ARB
     input  logic               pick_valid_i,
     input  msg_t               pick_msg_i,
+    input  logic               pick_kept_i,         // flagged stream beat for the kept slots
     input  logic               pick_held_i,         // a message waits in the arbiter's stage
     output logic               pick_ready_o,
     output logic [        3:0] pack_slots_free_o,   // slots left in the flit being packed
@@ -78,7 +79,14 @@ module ag_flit
     output logic       cnt_replay_o,
     output logic       cnt_timeout_o,
     output logic [2:0] drop_stream_o,     // messages dropped by a cold start, this cycle
-    output logic [4:0] drop_coh_o
+    output logic [4:0] drop_coh_o,
+
+    // DETERMINISTIC STREAM
+    input  logic [ShareW-1:0] det_keep_i,   // stream beats kept per flit, 0 outside deterministic mode
+    output logic det_slot_o,  // a stream beat accepted next cycle joins the next flit
+    output logic det_plain_o,  // an unflagged stream message is in the packer
+    output logic [1:0] det_launch_o,  // flagged beats in the new payload flit launched now
+    output logic tx_new_ok_o  // no replay or drop walk holds new payload flits back
 );
 
   `include "ag_assert.svh"
@@ -95,6 +103,10 @@ module ag_flit
   logic       [    SeqW-1:0]            ack_seq;
   logic       [         2:0]            held_stream;
   logic       [         4:0]            held_coh;
+  logic       [  ShareW-1:0]            keep;
+  logic       [  ShareW-1:0]            next_keep;
+  logic       [  ShareW-1:0]            window_beats;
+  logic       [         4:0]            to_choice;
 
   logic       [    SeqW-1:0]            tx_next_seq;
   logic       [    SeqW-1:0]            tx_idle_seq;
@@ -126,19 +138,25 @@ module ag_flit
   msg_t                                 extract_msg;
 
   // TRANSMIT
+  assign keep = (det_keep_i > DetShareMax) ? DetShareMax : det_keep_i;
+
   ag_flit_pack u_pack (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cold_start_i     (cold_start_i),
       .width_i          (width_i),
+      .keep_i           (keep),
       .pick_valid_i     (pick_valid_i),
       .pick_msg_i       (pick_msg_i),
+      .pick_kept_i      (pick_kept_i),
       .pick_ready_o     (pick_ready_o),
       .pack_slots_free_o(pack_slots_free_o),
       .take_i           (pack_take),
       .count_o          (pack_count),
       .map_o            (pack_map),
       .slots_o          (pack_slots),
+      .next_keep_o      (next_keep),
+      .plain_stream_o   (det_plain_o),
       .held_stream_o    (held_stream),
       .held_coh_o       (held_coh)
   );
@@ -181,8 +199,19 @@ module ag_flit
       .tx_beat_ready_i   (tx_beat_ready_i),
       .tx_marker_notice_i(tx_marker_notice_i),
       .tx_flit_launch_i  (tx_flit_launch_i),
-      .tx_nak_hold_o     (tx_nak_hold_o)
+      .tx_nak_hold_o     (tx_nak_hold_o),
+      .to_choice_o       (to_choice),
+      .flagged_launch_o  (det_launch_o)
   );
+
+  // STREAM WINDOW
+  // A beat accepted in cycle t + 1 is picked in t + 2 and joins the flit chosen next if that comes later.
+  // The last beats-per-flit cycles before that point form the window, which sets both the share and the
+  // wait for the flit. The flit's own keep counts, so a change of STREAM_SHARE waits for a new flit.
+  assign window_beats = (next_keep < keep) ? next_keep : keep;
+  assign det_slot_o   = (window_beats != '0) && (to_choice >= 5'd3)
+                        && (to_choice <= 5'(window_beats) + 5'd2);
+  assign tx_new_ok_o = tx_new_ok;
 
   // REPLAY
   ag_replay u_replay (

@@ -2,22 +2,28 @@
 module ag_flit_pack
   import ag_pkg::*;
 (
-    input logic   clk_i,
-    input logic   rst_ni,
-    input logic   cold_start_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cold_start_i,
     input width_e width_i,
+    input logic [ShareW-1:0] keep_i,  // stream beats kept per flit, 0 outside deterministic mode
 
     // PICKS FROM AG_ARB
     input  logic       pick_valid_i,
     input  msg_t       pick_msg_i,
+    input  logic       pick_kept_i,       // flagged stream beat for the kept slots of the next flit
     output logic       pick_ready_o,
-    output logic [3:0] pack_slots_free_o,
+    output logic [3:0] pack_slots_free_o, // slots left to the other classes in the open flit
 
     // PACKED FLIT TO THE SEND PATH
     input  logic                                 take_i,
     output logic       [         3:0]            count_o,
     output slot_code_e [NumSlots-1:0]            map_o,
     output logic       [NumSlots-1:0][SlotW-1:0] slots_o,
+
+    // DETERMINISTIC STREAM
+    output logic [ShareW-1:0] next_keep_o,  // kept beats of the flit sent next, after this cycle's take
+    output logic plain_stream_o,  // an unflagged stream message is in either image
 
     // MESSAGES HELD IN BOTH IMAGES
     output logic [2:0] held_stream_o,
@@ -28,13 +34,18 @@ module ag_flit_pack
 
   localparam int unsigned SlotIdxW = 4;
   localparam int unsigned NumImages = 2;
+  localparam int unsigned StreamDetBit = 9;  // deterministic flag of a stream message head
 
   typedef logic [NumSlots-1:0][SlotW-1:0] slots_t;
   typedef slot_code_e [NumSlots-1:0] codes_t;
 
+  // In deterministic mode the first five slots per kept beat belong to the stream, and the other classes
+  // pack from the slot after them. The kept slots of a closed flit stay open until it is taken.
   typedef struct packed {
-    logic [SlotIdxW-1:0] used;   // slots filled
+    logic [SlotIdxW-1:0] used;   // next slot for the other classes
     logic [3:0]          count;  // messages
+    logic [ShareW-1:0]   keep;   // beats kept for the stream
+    logic [ShareW-1:0]   kept;   // kept slots filled
     codes_t              map;
     slots_t              slots;
   } image_t;
@@ -42,9 +53,15 @@ module ag_flit_pack
   localparam image_t EmptyImage = '{
       used: '0,
       count: '0,
+      keep: '0,
+      kept: '0,
       map: codes_t'({NumSlots{SLOT_EMPTY}}),
       slots: '0
   };
+
+  function automatic logic [SlotIdxW-1:0] kept_slots(input logic [ShareW-1:0] beats);
+    return SlotIdxW'(MaxMsgSlots) * SlotIdxW'(beats);
+  endfunction
 
   image_t [NumImages-1:0] image_q, image_d;
   logic open_q, open_d;  // image being packed
@@ -55,6 +72,11 @@ module ag_flit_pack
   logic                accept;
   logic [SlotIdxW-1:0] base;
   logic                send_image;
+  logic                target;  // image sent next, after this cycle's take
+  logic                place;  // image the pick goes into
+  logic                kept_place;
+  logic                kept_room;
+  logic [         3:0] others;
   logic                done;
 
   // HANDSHAKE
@@ -63,17 +85,42 @@ module ag_flit_pack
   // and it decides whether the message is dropped or opens the next one.
   logic                link_held;
 
-  assign length       = SlotIdxW'(pick_msg_i[6:4]);  // msg_head_t.len
-  assign link_held    = (pick_msg_i[ClassW-1:0] == ClassW'(CLS_LINK)) && take_i && !closed_q;
-  assign pick_ready_o = (length <= free_q) && !link_held;
-  assign accept       = pick_valid_i && pick_ready_o;
+  assign length     = SlotIdxW'(pick_msg_i[6:4]);  // msg_head_t.len
+  assign link_held  = (pick_msg_i[ClassW-1:0] == ClassW'(CLS_LINK)) && take_i && !closed_q;
 
   // The send path takes the closed flit when there is one, else the open one.
-  assign send_image   = closed_q ? !open_q : open_q;
+  assign send_image = closed_q ? !open_q : open_q;
+  assign target     = (closed_q && !take_i) ? !open_q : open_q;
+
+  // A flagged beat goes into the kept slots of the flit sent next. An image opened outside deterministic
+  // mode has none, and the beat is then packed like any other message.
+  always_comb begin
+    logic [ShareW-1:0] target_keep;
+    logic [ShareW-1:0] target_kept;
+    logic              target_empty;
+    target_keep  = image_q[target].keep;
+    target_kept  = image_q[target].kept;
+    target_empty = image_q[target].count == '0;
+    if (take_i && (target == send_image)) begin
+      target_keep  = '0;
+      target_kept  = '0;
+      target_empty = 1'b1;
+    end
+    if ((target == open_q) && target_empty && (keep_i > target_keep)) begin
+      target_keep = keep_i;
+    end
+    kept_place = pick_kept_i && (target_keep != '0);
+    kept_room  = target_kept < target_keep;
+  end
+
+  assign pick_ready_o = kept_place ? kept_room : ((length <= free_q) && !link_held);
+  assign accept = pick_valid_i && pick_ready_o;
+  assign place = kept_place ? target : open_q;
 
   // PLACEMENT
-  // A flit closes when it reaches the message cap or runs out of slots, and packing moves on to the other
-  // image at once. Only while a closed flit is still waiting does a full open flit show no free slots.
+  // A flit closes when the other classes reach their share of the message cap or run out of slots, and
+  // packing moves on to the other image at once. Only while a closed flit is still waiting does a full open
+  // flit show no free slots.
   always_comb begin
     image_d  = image_q;
     open_d   = open_q;
@@ -84,27 +131,40 @@ module ag_flit_pack
       closed_d            = 1'b0;
     end
 
-    base = image_d[open_q].used;
+    // an empty open flit takes up a larger keep at once, so deterministic mode starts without a flit's wait
+    if ((image_d[open_q].count == '0) && (keep_i > image_d[open_q].keep)) begin
+      image_d[open_q].keep = keep_i;
+      image_d[open_q].used = kept_slots(keep_i);
+    end
+
+    base = kept_place ? kept_slots(image_d[place].kept) : image_d[place].used;
     if (accept) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         for (int unsigned j = 0; j < MaxMsgSlots; j++) begin
           if ((SlotIdxW'(j) < length) && (base + SlotIdxW'(j) == SlotIdxW'(s))) begin
-            image_d[open_q].map[s]   = (j == 0) ? SLOT_HEAD : SLOT_BODY;
-            image_d[open_q].slots[s] = pick_msg_i[SlotW*j+:SlotW];
+            image_d[place].map[s]   = (j == 0) ? SLOT_HEAD : SLOT_BODY;
+            image_d[place].slots[s] = pick_msg_i[SlotW*j+:SlotW];
           end
         end
       end
-      image_d[open_q].used  = base + length;
-      image_d[open_q].count = image_d[open_q].count + 4'd1;
+      if (kept_place) begin
+        image_d[place].kept = image_d[place].kept + 1'b1;
+      end else begin
+        image_d[place].used = base + length;
+      end
+      image_d[place].count = image_d[place].count + 4'd1;
     end
 
-    done = (image_d[open_q].count >= width_msg_cap(width_i)) ||
+    others = image_d[open_q].count - 4'(image_d[open_q].kept);
+    done = (others >= width_msg_cap(width_i) - 4'(image_d[open_q].keep)) ||
         (image_d[open_q].used == SlotIdxW'(NumSlots));
 
     if (done && !closed_d) begin
-      closed_d = 1'b1;
-      open_d   = !open_q;
-      free_d   = 4'(NumSlots);
+      closed_d              = 1'b1;
+      open_d                = !open_q;
+      image_d[!open_q].keep = keep_i;
+      image_d[!open_q].used = kept_slots(keep_i);
+      free_d                = 4'(NumSlots) - kept_slots(keep_i);
     end else if (done) begin
       free_d = '0;
     end else begin
@@ -144,16 +204,21 @@ module ag_flit_pack
   assign count_o           = image_q[send_image].count;
   assign map_o             = image_q[send_image].map;
   assign slots_o           = image_q[send_image].slots;
+  assign next_keep_o       = image_d[closed_d?!open_d : open_d].keep;
 
   // HELD MESSAGES
   always_comb begin
-    held_stream_o = '0;
-    held_coh_o    = '0;
+    held_stream_o  = '0;
+    held_coh_o     = '0;
+    plain_stream_o = 1'b0;
     for (int unsigned i = 0; i < NumImages; i++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (image_q[i].map[s] == SLOT_HEAD) begin
           if (image_q[i].slots[s][ClassW-1:0] == ClassW'(CLS_STREAM)) begin
             held_stream_o = held_stream_o + 3'd1;
+            if (!image_q[i].slots[s][StreamDetBit]) begin
+              plain_stream_o = 1'b1;
+            end
           end
           if ((image_q[i].slots[s][ClassW-1:0] >= ClassW'(CLS_CREQ)) &&
               (image_q[i].slots[s][ClassW-1:0] <= ClassW'(CLS_CRSP))) begin
@@ -166,8 +231,9 @@ module ag_flit_pack
 
   // ASSERTIONS
   `AG_ASSERT(PickLength, pick_valid_i |-> (length >= 4'd1) && (length <= 4'(MaxMsgSlots)))
+  `AG_ASSERT(KeptPickIsStream, pick_valid_i && pick_kept_i |-> length == 4'(MaxMsgSlots))
   `AG_ASSERT(FreeMatchesUsed, (free_q == '0) || (free_q == 4'(NumSlots) - image_q[open_q].used))
-  `AG_ASSERT(NoFreeOnlyBehindClosed, (free_q == '0) |-> closed_q || (image_q[open_q].used == '0))
+  `AG_ASSERT(NoFreeOnlyBehindClosed, (free_q == '0) |-> closed_q || (image_q[open_q].count == '0))
   `AG_ASSERT(OtherEmptyUnlessClosed,
              !closed_q |-> (image_q[!open_q].count == '0) && (image_q[!open_q].used == '0))
   `AG_ASSERT(ClosedHoldsMessages, closed_q |-> image_q[!open_q].count != '0)
@@ -175,10 +241,18 @@ module ag_flit_pack
              closed_q && !take_i && !cold_start_i |=> closed_q && (open_q == $past(open_q)))
   `AG_ASSERT(CountNotAboveUsed0, image_q[0].count <= image_q[0].used)
   `AG_ASSERT(CountNotAboveUsed1, image_q[1].count <= image_q[1].used)
+  `AG_ASSERT(KeptWithinKeep0, image_q[0].kept <= image_q[0].keep)
+  `AG_ASSERT(KeptWithinKeep1, image_q[1].kept <= image_q[1].keep)
+  `AG_ASSERT(OthersAfterKept0, image_q[0].used >= kept_slots(image_q[0].keep
+             ) || image_q[0].count == '0)
+  `AG_ASSERT(OthersAfterKept1, image_q[1].used >= kept_slots(image_q[1].keep
+             ) || image_q[1].count == '0)
   `AG_ASSERT_KNOWN(ReadyKnown, pick_ready_o)
   `AG_COVER(PickWhileClosedWaits, accept && closed_q && !take_i)
   `AG_COVER(LinkHeldAtTake, pick_valid_i && link_held)
   `AG_COVER(FullBehindClosed, closed_q && (free_q == '0))
   `AG_COVER(TakeClosedAndClose, take_i && closed_q && closed_d && (open_d != open_q))
+  `AG_COVER(KeptIntoClosed, accept && kept_place && (place != open_q))
+  `AG_COVER(KeptFallback, accept && pick_kept_i && !kept_place)
 
 endmodule

@@ -49,7 +49,11 @@ module ag_flit_send
     input  logic             tx_beat_ready_i,
     input  logic             tx_marker_notice_i,
     input  logic             tx_flit_launch_i,
-    output logic             tx_nak_hold_o
+    output logic             tx_nak_hold_o,
+
+    // DETERMINISTIC STREAM
+    output logic [4:0] to_choice_o,  // cycles to the next flit choice as known now, 0 when overdue
+    output logic [1:0] flagged_launch_o  // flagged stream beats in the new payload flit launched now
 );
 
   `include "ag_assert.svh"
@@ -176,6 +180,12 @@ module ag_flit_send
   logic [LaneTxLat-1:0]             launch_ctrl_q;
   logic [LaneTxLat-1:0][StampW-1:0] launch_stamp_q;
 
+  logic [4:0] to_choice_q, to_choice;
+  logic [1:0] pack_flagged;
+  logic [1:0] stage_flagged_q;
+  logic [1:0] beat_flagged_q, beat_flagged_d;
+  logic [LaneTxLat-1:0][1:0] launch_flagged_q;
+
   // DECISION
   // The next flit is chosen as beat 2 of the current one is taken. The lanes then take exactly one beat per
   // beat time until the next flit starts, plus one cycle when a marker is announced.
@@ -197,10 +207,12 @@ module ag_flit_send
   always_comb begin
     tx_new_stream_o = '0;
     tx_new_coh_o    = '0;
+    pack_flagged    = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       if (pack_map_i[s] == SLOT_HEAD) begin
         if (pack_slots_i[s][ClassW-1:0] == ClassW'(CLS_STREAM)) begin
           tx_new_stream_o = tx_new_stream_o + 2'd1;
+          pack_flagged    = pack_flagged + 2'(pack_slots_i[s][9]);  // stream_msg_t.det
         end
         if ((pack_slots_i[s][ClassW-1:0] >= ClassW'(CLS_CREQ)) &&
             (pack_slots_i[s][ClassW-1:0] <= ClassW'(CLS_CRSP))) begin
@@ -271,6 +283,14 @@ module ag_flit_send
       stage_stamp_q <= next_stamp;
     end else if (take_q) begin
       stage_hdr_q <= stage_hdr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_flagged_q <= '0;
+    end else if ((refresh && (store_left_q <= 3'd1)) || decide) begin
+      stage_flagged_q <= (!refresh && payload_go) ? pack_flagged : '0;
     end
   end
 
@@ -382,18 +402,20 @@ module ag_flit_send
 
   // SERIALIZER
   always_comb begin
-    beat_d       = beat_q;
-    beat_idx_d   = beat_idx_q;
-    beat_sof_d   = beat_sof_q;
-    beat_ctrl_d  = beat_ctrl_q;
-    beat_stamp_d = beat_stamp_q;
+    beat_d         = beat_q;
+    beat_idx_d     = beat_idx_q;
+    beat_sof_d     = beat_sof_q;
+    beat_ctrl_d    = beat_ctrl_q;
+    beat_stamp_d   = beat_stamp_q;
+    beat_flagged_d = beat_flagged_q;
 
     if (refresh) begin
-      beat_d       = idle_beat;
-      beat_idx_d   = 2'd0;
-      beat_sof_d   = 1'b1;
-      beat_ctrl_d  = 1'b0;
-      beat_stamp_d = '0;
+      beat_d         = idle_beat;
+      beat_idx_d     = 2'd0;
+      beat_sof_d     = 1'b1;
+      beat_ctrl_d    = 1'b0;
+      beat_stamp_d   = '0;
+      beat_flagged_d = '0;
     end else if (accept) begin
       beat_idx_d = beat_idx_q + 2'd1;
       beat_sof_d = 1'b0;
@@ -408,10 +430,11 @@ module ag_flit_send
           beat_d[CrcOffset+:CrcW] = crc1_q;
         end
         default: begin
-          beat_d       = stage_image[0+:BeatW];
-          beat_sof_d   = 1'b1;
-          beat_ctrl_d  = (stage_hdr.kind == FLIT_CONTROL);
-          beat_stamp_d = stage_stamp_q;
+          beat_d         = stage_image[0+:BeatW];
+          beat_sof_d     = 1'b1;
+          beat_ctrl_d    = (stage_hdr.kind == FLIT_CONTROL);
+          beat_stamp_d   = stage_stamp_q;
+          beat_flagged_d = stage_flagged_q;
         end
       endcase
     end
@@ -419,19 +442,21 @@ module ag_flit_send
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q       <= '0;
-      beat_valid_q <= 1'b0;
-      beat_idx_q   <= '0;
-      beat_sof_q   <= 1'b0;
-      beat_ctrl_q  <= 1'b0;
-      beat_stamp_q <= '0;
+      beat_q         <= '0;
+      beat_valid_q   <= 1'b0;
+      beat_idx_q     <= '0;
+      beat_sof_q     <= 1'b0;
+      beat_ctrl_q    <= 1'b0;
+      beat_stamp_q   <= '0;
+      beat_flagged_q <= '0;
     end else begin
-      beat_q       <= beat_d;
-      beat_valid_q <= 1'b1;
-      beat_idx_q   <= beat_idx_d;
-      beat_sof_q   <= beat_sof_d;
-      beat_ctrl_q  <= beat_ctrl_d;
-      beat_stamp_q <= beat_stamp_d;
+      beat_q         <= beat_d;
+      beat_valid_q   <= 1'b1;
+      beat_idx_q     <= beat_idx_d;
+      beat_sof_q     <= beat_sof_d;
+      beat_ctrl_q    <= beat_ctrl_d;
+      beat_stamp_q   <= beat_stamp_d;
+      beat_flagged_q <= beat_flagged_d;
     end
   end
 
@@ -445,21 +470,45 @@ module ag_flit_send
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      launch_sof_q   <= '0;
-      launch_ctrl_q  <= '0;
-      launch_stamp_q <= '0;
+      launch_sof_q     <= '0;
+      launch_ctrl_q    <= '0;
+      launch_stamp_q   <= '0;
+      launch_flagged_q <= '0;
     end else if (refresh) begin
-      launch_sof_q  <= '0;
-      launch_ctrl_q <= '0;
+      launch_sof_q     <= '0;
+      launch_ctrl_q    <= '0;
+      launch_flagged_q <= '0;
     end else begin
       launch_sof_q <= {launch_sof_q[LaneTxLat-2:0], sof_accept};
       launch_ctrl_q <= {launch_ctrl_q[LaneTxLat-2:0], sof_accept && beat_ctrl_q};
+      launch_flagged_q <= {launch_flagged_q[LaneTxLat-2:0], sof_accept ? beat_flagged_q : 2'd0};
       launch_stamp_q[0] <= beat_stamp_q;
       for (int unsigned i = 1; i < LaneTxLat; i++) begin
         launch_stamp_q[i] <= launch_stamp_q[i-1];
       end
     end
   end
+
+  assign flagged_launch_o = launch_sof_q[LaneTxLat-1] ? launch_flagged_q[LaneTxLat-1] : '0;
+
+  // NEXT CHOICE
+  // At a choice the next one is a flit time away, one cycle more when a marker goes ahead of the flit just
+  // chosen. Only a nak word can move it later, and the count then waits at zero.
+  assign to_choice = decide ? 5'(width_cycles(
+      width_i
+  )) + 5'(tx_marker_notice_i) : (to_choice_q != '0) ? to_choice_q - 5'd1 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      to_choice_q <= '0;
+    end else if (refresh) begin
+      to_choice_q <= '0;
+    end else begin
+      to_choice_q <= to_choice;
+    end
+  end
+
+  assign to_choice_o = refresh ? '0 : to_choice;
 
   // CONTROL MESSAGES AND NAK HOLD
   assign ctrl_take = ctrl_tx_valid_i && ctrl_ready_q;
@@ -511,6 +560,7 @@ module ag_flit_send
   `AG_ASSERT(StoreBeforeNextTake, pack_take_o |-> store_left_q <= 3'd1)
   `AG_ASSERT(ControlUnderHold, decide && ctrl_go |-> hold_q)
   `AG_ASSERT(CtrlOneSlot, ctrl_tx_valid_i |-> ctrl_tx_i.head.len == 3'd1)
+  `AG_ASSERT(ChoiceNotEarly, decide && $past(!refresh) |-> $past(to_choice) <= 5'd1)
   `AG_ASSERT_KNOWN(ValidKnown, tx_beat_valid_o)
   `AG_ASSERT_KNOWN(SofKnown, tx_beat_sof_o)
   `AG_ASSERT_KNOWN(HoldKnown, tx_nak_hold_o)

@@ -453,6 +453,12 @@ package ag_pkg;
     logic det_open;
   } det_status_t;
 
+  // deterministic stream sending side
+  localparam logic [ShareW-1:0] DetShareMax = 2'd2;  // most beats per flit, the bound assumes it
+  localparam int unsigned StreamBankDepth = 4;  // stream credits held ahead of acceptance
+  localparam int unsigned StreamBankW = 3;
+  localparam int unsigned DetDrainW = 8;
+
   // FIXED PIPELINE DEPTHS
   // a beat accepted with its start-of-flit flag leaves its first word on the lanes this many cycles later
   localparam int unsigned LaneTxLat = 2;

@@ -30,6 +30,16 @@ module ag_proto
     output logic [  7:0] m_axis_tid_o,
     output logic [  7:0] m_axis_tdest_o,
 
+    // DETERMINISTIC STREAM SENDING
+    input  logic     [           31:0] time_i,
+    input  det_cfg_t                   det_cfg_i,
+    input  logic                       det_open_i,
+    input  logic                       det_write_i,
+    input  logic                       det_slot_i,
+    input  logic     [StreamBankW-1:0] det_bank_i,
+    input  logic                       det_plain_i,
+    output logic                       det_accept_o,
+
     // AG_ARB
     output logic [NumClasses-1:0] tx_valid_o,
     output msg_t [NumClasses-1:0] tx_msg_o,
@@ -343,6 +353,14 @@ module ag_proto
       .rx_ready_o     (rx_class_ready_o[CLS_STREAM]),
       .rx_valid_i     (rx_valid_i && rx_class == CLS_STREAM),
       .rx_msg_i       (rx_msg_i),
+      .time_i         (time_i),
+      .det_cfg_i      (det_cfg_i),
+      .det_open_i     (det_open_i),
+      .det_write_i    (det_write_i),
+      .det_slot_i     (det_slot_i),
+      .det_bank_i     (det_bank_i),
+      .det_plain_i    (det_plain_i),
+      .det_accept_o   (det_accept_o),
       .drop_o         (stream_drop_o),
       .abort_o        (stream_abort_o)
   );

@@ -38,6 +38,18 @@ module ag_stream
     input  logic rx_valid_i,
     input  msg_t rx_msg_i,
 
+    // DETERMINISTIC SENDING
+    input logic [31:0] time_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input det_cfg_t det_cfg_i,  // mode and N
+    // verilator lint_on UNUSEDSIGNAL
+    input logic det_open_i,
+    input logic det_write_i,  // a write to the mode, N or share completes now
+    input logic det_slot_i,  // a beat accepted next cycle makes its flit
+    input logic [StreamBankW-1:0] det_bank_i,  // stream credits held by the arbiter
+    input logic det_plain_i,  // an unflagged beat is past the queue
+    output logic det_accept_o,  // flagged beat accepted
+
     // EVENTS
     output logic [DropW-1:0] drop_o,  // input beats dropped this cycle
     output logic             abort_o  // output packet ended by an abort beat
@@ -71,12 +83,15 @@ module ag_stream
   logic                       drain_q;
   logic                       drain_d;
   logic                       tx_room;
+  logic                       tx_pop;
   stream_msg_t                tx_new;
   stream_msg_t                tx_head;
 
   assign tx_accept = s_axis_tvalid_i && tx_ready_q;
   assign tx_push   = tx_accept && !drain_q && !cold_start_i;
+  assign tx_pop    = tx_valid_o && tx_ready_i;
 
+  // The mode and N of the acceptance cycle decide the flag and the due time.
   always_comb begin
     tx_new          = '0;
     tx_new.head.cls = CLS_STREAM;
@@ -86,7 +101,11 @@ module ag_stream
     tx_new.tdest    = s_axis_tdest_i;
     tx_new.tid      = s_axis_tid_i;
     tx_new.last     = s_axis_tlast_i;
+    tx_new.det      = det_cfg_i.det_mode;
+    tx_new.due      = det_cfg_i.det_mode ? time_i + 32'(det_cfg_i.n) : '0;
   end
+
+  assign det_accept_o = tx_push && det_cfg_i.det_mode;
 
   ag_msg_fifo #(
       .Width(MsgW),
@@ -97,7 +116,7 @@ module ag_stream
       .flush_i     (cold_start_i),
       .push_i      (tx_push),
       .push_data_i (tx_new),
-      .pop_i       (tx_valid_o && tx_ready_i),
+      .pop_i       (tx_pop),
       .valid_o     (tx_fifo_valid),
       .head_o      (tx_head),
       .count_o     (tx_count),
@@ -120,6 +139,22 @@ module ag_stream
 
   assign tx_room = tx_count_next < TxCountW'(TxDepth);
 
+  // DETERMINISTIC ACCEPTANCE
+  // A flagged beat is taken into a flit straight from the queue head in the cycle after its acceptance, so
+  // it is accepted only when nothing older is left in the queue, a held stream credit waits for it and its
+  // acceptance cycle lies in the window of the flit it will join. The window also sets the share.
+  logic det_clear;
+  logic det_bank_ok;
+  logic det_ok;
+  logic mode_ok;
+
+  assign det_clear = tx_count == TxCountW'(tx_pop);
+  assign det_bank_ok = (StreamBankW + 1)'(det_bank_i) >=
+                       (StreamBankW + 1)'(tx_pop) + (StreamBankW + 1)'(tx_push) + 1'b1;
+  assign det_ok = det_open_i && det_slot_i && det_clear && det_bank_ok && !det_plain_i
+                  && !(tx_pop && !tx_head.det);
+  assign mode_ok = !det_write_i && (!det_cfg_i.det_mode || det_ok);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_open_q  <= 1'b0;
@@ -128,7 +163,7 @@ module ag_stream
     end else begin
       in_open_q  <= in_open_d;
       drain_q    <= drain_d;
-      tx_ready_q <= drain_d || (tx_room && link_up_i && enable_i && !cold_start_i);
+      tx_ready_q <= drain_d || (tx_room && link_up_i && enable_i && !cold_start_i && mode_ok);
     end
   end
 
@@ -260,6 +295,9 @@ module ag_stream
   `AG_ASSERT(RxRoomKept, rx_valid_i |-> rx_count < RxCountW'(RxDepth) || rx_pop)
   `AG_ASSERT(AbortOnlyWhenOpen, abort_q |-> rx_open_q)
   `AG_ASSERT(NoAcceptWhileClosed, s_axis_tready_o && !drain_q |-> $past(link_up_i && enable_i))
+  `AG_ASSERT(FlaggedOnlyWhenOpen, det_accept_o |-> $past
+                                  (det_cfg_i.det_mode && det_ok && !det_write_i))
+  `AG_ASSERT(FlaggedNeverQueued, det_accept_o && link_up_i |-> det_clear)
   `AG_ASSERT(RxClassRight, rx_valid_i |-> rx_in.head.cls == CLS_STREAM)
   `AG_ASSERT_KNOWN(OutValidKnown, m_axis_tvalid_o)
   `AG_ASSERT_KNOWN(TxValidKnown, tx_valid_o)

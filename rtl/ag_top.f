@@ -37,4 +37,5 @@ rtl/ag_credit_tx.sv
 rtl/ag_credit_rx.sv
 rtl/ag_wrr.sv
 rtl/ag_arb.sv
+rtl/ag_det_bound.sv
 rtl/ag_top.sv

@@ -203,12 +203,34 @@ module ag_top
   assign time_o = {time_hi_q, time_lo_q};
 
   // REGISTERS TO UNITS
-  train_cfg_t                                      cfg;
-  credit_adv_t                                     local_adv;
-  logic             [NumClasses-1:0][         3:0] weight;
-  logic                                            axi_en;
-  logic                                            stream_en;
-  logic                                            coh_en;
+  train_cfg_t                         cfg;
+  credit_adv_t                        local_adv;
+  logic        [ NumClasses-1:0][3:0] weight;
+  logic                               axi_en;
+  logic                               stream_en;
+  logic                               coh_en;
+
+  // DETERMINISTIC STREAM SENDING
+  det_cfg_t                           det_cfg;
+  // verilator lint_off UNUSEDSIGNAL
+  det_status_t                        det_status;  // synced is read by ag_regs
+  logic        [  DetDrainW-1:0]      tx_drain;  // read by ag_time
+  logic        [TrainedMinW-1:0]      trained_min;  // read by ag_regs and ag_time
+  // verilator lint_on UNUSEDSIGNAL
+  logic                               det_write;
+  logic                               pick_kept;
+  logic        [StreamBankW-1:0]      stream_bank;
+  logic                               stream_staged;
+  logic                               det_slot;
+  logic                               det_plain;
+  logic                               det_accept;
+  logic        [            1:0]      det_launch;
+  logic                               tx_new_ok;
+
+  // Deterministic settings stay off until ag_regs and ag_time drive them.
+  assign det_cfg    = '{share: DetShareMax, n: DetNMax, default: '0};
+  assign det_status = '0;
+  assign det_write  = 1'b0;
 
   // TRAINING
   train_status_t                                   train_status;
@@ -462,6 +484,7 @@ module ag_top
       .nak_timer_i        (nak_timer),
       .pick_valid_i       (pick_valid),
       .pick_msg_i         (pick_msg),
+      .pick_kept_i        (pick_kept),
       .pick_held_i        (pick_held),
       .pick_ready_o       (pick_ready),
       .pack_slots_free_o  (pack_slots_free),
@@ -507,7 +530,27 @@ module ag_top
       .cnt_replay_o       (replay_cnt_replay),
       .cnt_timeout_o      (replay_cnt_timeout),
       .drop_stream_o      (replay_drop_stream),
-      .drop_coh_o         (replay_drop_coh)
+      .drop_coh_o         (replay_drop_coh),
+      .det_keep_i         (det_cfg.det_mode ? det_cfg.share : '0),
+      .det_slot_o         (det_slot),
+      .det_plain_o        (det_plain),
+      .det_launch_o       (det_launch),
+      .tx_new_ok_o        (tx_new_ok)
+  );
+
+  ag_det_bound u_det_bound (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .link_up_i    (train_status.up),
+      .width_i      (width),
+      .one_way_i    (train_status.one_way),
+      .rtt_odd_i    (train_status.rtt[0]),
+      .trained_min_o(trained_min),
+      .tx_drain_o   (tx_drain),
+      .det_accept_i (det_accept),
+      .det_launch_i (det_launch),
+      .tx_new_ok_i  (tx_new_ok),
+      .nak_sent_i   (tx_nak_sent)
   );
 
   ag_arb u_arb (
@@ -518,14 +561,18 @@ module ag_top
       .peer_adv_i        (peer_adv),
       .local_adv_i       (local_adv),
       .weight_i          (weight),
+      .det_mode_i        (det_cfg.det_mode),
       .tx_valid_i        (class_tx_valid),
       .tx_msg_i          (class_tx_msg),
       .tx_ready_o        (class_tx_ready),
       .pick_valid_o      (pick_valid),
       .pick_held_o       (pick_held),
       .pick_msg_o        (pick_msg),
+      .pick_kept_o       (pick_kept),
       .pick_ready_i      (pick_ready),
       .pack_slots_free_i (pack_slots_free),
+      .stream_bank_o     (stream_bank),
+      .stream_staged_o   (stream_staged),
       .hdr_credit_valid_o(hdr_credit_valid),
       .hdr_credit_class_o(hdr_credit_class),
       .hdr_credit_count_o(hdr_credit_count),
@@ -569,6 +616,14 @@ module ag_top
       .m_axis_tlast_o       (m_axis_tlast_o),
       .m_axis_tid_o         (m_axis_tid_o),
       .m_axis_tdest_o       (m_axis_tdest_o),
+      .time_i               (time_o[31:0]),
+      .det_cfg_i            (det_cfg),
+      .det_open_i           (det_status.det_open),
+      .det_write_i          (det_write),
+      .det_slot_i           (det_slot),
+      .det_bank_i           (stream_bank),
+      .det_plain_i          (det_plain || stream_staged),
+      .det_accept_o         (det_accept),
       .tx_valid_o           (class_tx_valid),
       .tx_msg_o             (class_tx_msg),
       .tx_ready_i           (class_tx_ready),
