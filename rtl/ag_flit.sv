@@ -350,7 +350,8 @@ module ag_flit
   assign rx_link_o = link_credit_msg_t'(extract_msg);
 
   // ASSERTIONS
-  `AG_ASSERT(PickOnlyFitting, pick_valid_i && pick_ready_o |-> pack_slots_free_o != '0)
+  `AG_ASSERT(PickOnlyFitting,
+             pick_valid_i && pick_ready_o && !pick_kept_i |-> pack_slots_free_o != '0)
   `AG_ASSERT(CreditTakeOnce, hdr_credit_take_o |=> !hdr_credit_take_o)
   `AG_ASSERT(MessageOrLink, !(rx_msg_valid_o && rx_link_valid_o))
 

@@ -30,16 +30,6 @@ module ag_proto
     output logic [  7:0] m_axis_tid_o,
     output logic [  7:0] m_axis_tdest_o,
 
-    // DETERMINISTIC STREAM SENDING
-    input  logic     [           31:0] time_i,
-    input  det_cfg_t                   det_cfg_i,
-    input  logic                       det_open_i,
-    input  logic                       det_write_i,
-    input  logic                       det_slot_i,
-    input  logic     [StreamBankW-1:0] det_bank_i,
-    input  logic                       det_plain_i,
-    output logic                       det_accept_o,
-
     // AG_ARB
     output logic [NumClasses-1:0] tx_valid_o,
     output msg_t [NumClasses-1:0] tx_msg_o,
@@ -47,6 +37,18 @@ module ag_proto
     output logic [NumClasses-1:0] rx_class_ready_o,
     input logic rx_valid_i,
     input msg_t rx_msg_i,
+
+    // TIME
+    input logic [31:0] time_i,
+
+    // DETERMINISTIC STREAM SENDING
+    input  det_cfg_t                   det_cfg_i,
+    input  logic                       det_open_i,
+    input  logic                       det_write_i,
+    input  logic                       det_slot_i,
+    input  logic     [StreamBankW-1:0] det_bank_i,
+    input  logic                       det_plain_i,
+    output logic                       det_accept_o,
 
     // AXI4 SUBORDINATE (local manager to far die)
     input  logic         s_axi_awvalid_i,

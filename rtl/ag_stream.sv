@@ -38,8 +38,10 @@ module ag_stream
     input  logic rx_valid_i,
     input  msg_t rx_msg_i,
 
-    // DETERMINISTIC SENDING
+    // TIME
     input logic [31:0] time_i,
+
+    // DETERMINISTIC SENDING
     // verilator lint_off UNUSEDSIGNAL
     input det_cfg_t det_cfg_i,  // mode and N
     // verilator lint_on UNUSEDSIGNAL
