@@ -37,17 +37,22 @@ is not built yet, the row says which.
      - At N equal to the trained minimum, a full-rate stream, credit link messages, control flits and markers
        push beats past the transmit figure, so latency is N+1 to N+16.
      - high
-     - Latency bounds are true worst cases per width. Stream acceptance needs a queue slot, a credit and room
-       in a guaranteed share. Link messages and control flits never displace the share.
-     - Waits for deterministic mode: use case one at N equal to the minimum with a saturating stream and
-       reverse traffic, at each width.
+     - Latency bounds are true worst cases per width. A flagged beat is accepted only with a queue slot, a
+       stream credit held in advance and a place in the window before the next flit choice, and it goes
+       into slots that every flit keeps for the stream at its front. Link messages never take kept slots, and
+       control flits wait until every accepted beat has launched. An assertion checks the transmit drain
+       bound of every flagged beat in every top-level test.
+     - ``det_x16``, ``det_x8`` and ``det_x4``: use case one at N equal to the trained minimum with a saturating
+       stream and reverse traffic.
    * - R4
      - In deterministic mode a saturating stream fills every flit, so AXI R, B and coherence responses never
        get a slot.
      - medium
      - The stream owns a guaranteed share per flit and the rest goes to the weighted arbiter (see S6 for its
-       limit).
-     - Waits for deterministic mode: the R3 run checks progress of reverse reads and coherence responses.
+       limit). The share's slots come at the front of each flit, so at least five slots and the message cap
+       less the share remain for the other classes.
+     - ``det_min_x16``, ``det_min_x8`` and ``det_min_x4`` check that reverse reads and coherence responses
+       reach the far die in every window beside the deterministic stream.
    * - R5
      - A marker falls just before a sync, ping or echo flit. A stamp taken before marker insertion puts the
        slave one cycle behind.
@@ -112,8 +117,11 @@ is not built yet, the row says which.
      - N = 24 was claimed reachable on short wires from a no-load figure, but a 96 UI spread gives a
        three-word deskew wait on nearly every retrain.
      - medium
-     - The claim is dropped. The specification gives the trained minimum per width as a worst-case bound.
-     - Waits for deterministic mode: use case one records the trained minimum per retrain.
+     - The claim is dropped. The trained minimum is computed at every link-up from the width and the
+       measured one-way delay as a worst-case bound, given term by term in the microarchitecture document.
+     - ``det_min_x16``, ``det_min_x8`` and ``det_min_x4`` run at N equal to the trained minimum on the
+       shortest wire and check a refused N below it. ``det_x16``, ``det_x8`` and ``det_x4`` record it per
+       retrain.
    * - R13
      - One-slot messages over three coherence classes at x4 with a 33-cycle wire. The credit loop is about 181
        cycles, so the 104 credits three classes can hold give 0.55 messages a cycle against 0.94. With the far

@@ -309,6 +309,16 @@ the open one is full as well, so packing goes on while the send path waits for i
 the send path takes the open flit opens the next flit at slot 0. A link credit message is refused in that
 cycle instead, because the arbiter picked it for the tail of the flit that is leaving.
 
+In deterministic mode an image keeps its first five slots per share beat for flagged stream beats. The keep is
+set when the image opens (``STREAM_SHARE``, or 0 outside the mode), and an empty open image takes up a larger
+keep at once. The other classes pack from the slot after the kept ones, and the flit closes for them when they
+reach the message cap less the kept beats or the last slot. ``pack_slots_free_o`` therefore counts only their
+slots. A flagged beat comes with ``pick_kept_i`` and goes into the next kept slot of the flit that is sent
+next, which is the closed image while one waits and the open one otherwise. The kept slots of a closed image
+stay open until the send path takes it. Because the kept slots come first and extraction runs in slot order, a
+flagged beat is the first or second message of its flit. A flagged beat that meets an image without kept slots
+(only around a change of mode) is packed like any other message.
+
 The second image keeps picks flowing while a full flit waits for its choice. With one image, a flit at its cap
 would show no free slots until the send path took it, and no pick could be placed in that cycle. At x16 and x8
 that loses one cycle per flit, and the ``rate_x16`` and ``rate_x8`` runs then saw flits of 3 and 4 (7 and 8)
@@ -861,10 +871,21 @@ whenever there is a request. In ``ag_arb`` no store overflow, a pick only while 
 fits, the stage held until taken, one-hot ``tx_ready_o`` only with ``tx_valid_i``, queue heads of the right
 class and length, a data take only for a message longer than one slot, and a link message only with room.
 
-Later work: the deterministic stream share fits in as a further tier between the link message and the round
-robin, with its own candidate mask (stream class, credit, room in the share) and a share counter per flit.
-Its release pulls enter the buffer through ``rd_first_i``. The stage, credit and owed logic need no change for
-it.
+Deterministic mode adds a share tier between the link message and the round robin, and a path around the
+stage. The tier keeps a bank of up to ``StreamBankDepth`` (4) stream credits of each kind, taken from the
+mirrors one per cycle ahead of the round robin while the die is in deterministic mode and the stream is
+eligible. ``ag_stream`` accepts a flagged beat only while the bank covers it, so the beat never waits for a
+credit. A flagged beat at the queue head skips the round robin and the stage: it is offered from the queue head
+with ``pick_kept_o``, uses a bank credit, and goes ahead of the staged message, which waits a cycle. The round
+robin leaves the stream out while its head is flagged, and the flagged path waits while the stage holds an
+unflagged stream message, so beats keep their order. Outside the mode the bank is handed back to the mirrors as
+a return once no flagged beat is left, in a cycle without a link credit message so that the return sum cannot
+overflow. A cold start empties it with the mirrors. The bank takes reserved credits first, so with the default
+configuration it holds the stream's own reservation and leaves the shared pools to the other classes. With a
+stream reservation below four it holds up to four entries of the pools that the other classes cannot use
+while the die is in deterministic mode.
+
+Later work: the release pulls enter the buffer through ``rd_first_i``.
 
 ag_proto
 --------
@@ -918,7 +939,9 @@ Assertions: valid and data held on every output until taken, queue offers held a
 take from a queue in the cold start cycle, output room kept, abort beats only for an open packet, no
 acceptance while closed, received messages of the right class and length.
 
-The stream message's deterministic flag and due time are sent as zero until deterministic mode is built.
+A stream beat takes its deterministic flag from ``CTRL.det_mode`` and its due time from bits 31:0 of the time
+counter plus ``DET_N``, both as they stand in its acceptance cycle. In deterministic mode ``s_axis_tready_o``
+also needs the conditions given under Deterministic bounds.
 
 AXI4 bridge
 ~~~~~~~~~~~
@@ -996,6 +1019,80 @@ message, and no mailbox send while busy.
 Later work: the range check of ``DET_N``, the refusal of a ``STREAM_SHARE`` of three, ``TRAINED_MIN`` and the
 replay and late counters. Their registers exist and read as the specification says.
 
+Deterministic bounds
+~~~~~~~~~~~~~~~~~~~~
+
+A flagged stream beat takes one fixed path on the sending die. It is accepted only in a window that the send
+path computes from its next flit choice, it is picked from the queue head into the kept slots of the flit sent
+next in the cycle after, and it leaves with that flit. ``ag_det_bound`` turns this path into two figures at
+every rise of ``STATUS.up``: the transmit drain bound, which ``ag_time`` waits out before a control flit, and
+``TRAINED_MIN``. Both are registered and zero until the first link-up.
+
+In deterministic mode ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle t, the reliable-mode rule
+holds and besides:
+
+- ``det_open_i`` is high and no write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE`` completes (``det_write_i``),
+  so a beat is never accepted under settings older than its own cycle,
+- nothing older than the beat accepted in t is left in the queue, and no unflagged stream message is in the
+  arbiter's stage, in the packer or leaving the queue in t,
+- the stream bank holds a credit for that beat and one more,
+- ``det_slot_i`` is high.
+
+The send path keeps the number of cycles to its next flit choice. At a choice it is set to the flit time W, one
+more when a marker goes ahead of the flit just chosen, and it counts down from there. Nothing but a nak word can
+move a choice later, and the count then waits at zero. A beat accepted in t + 1 is picked in t + 2 and joins
+the next choice if that lies later, so ``det_slot_o`` is high while the count lies in 3 to k + 2, where k is the
+number of kept beats of the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at most k flagged
+beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats per flit time. We
+keep the window at the end of the flit time because a beat accepted earlier would only wait longer for the
+same flit.
+
+With B the beat time (1, 2 or 4 cycles), W = 4B, D the ``RTT.one_way`` field, r bit 0 of ``RTT.rtt`` and S the
+largest share (2), the terms are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 18 40
+
+   * - From, to
+     - Cycles
+     - Reason
+   * - acceptance to the choice of the flit, with the place of the beat among the kept beats
+     - S + 1
+     - the first beat of a window is accepted S + 1 cycles before the choice and goes into the first kept
+       slot, a later beat is chosen sooner by as much as it sits further back
+   * - one nak word
+     - 1
+     - a nak word delays either the choice or the launch
+   * - choice to the first word on ``lane_tx_o``
+     - 2B + 2 + 1
+     - transmit pipeline of ``ag_flit`` with a marker ahead of the flit
+   * - first word to the far arrival stamp
+     - D + r
+     - an odd lane round trip may leave this direction one cycle longer than D
+   * - arrival stamp to the last beat
+     - 4B
+     - receive pipeline of ``ag_lane`` and the beat register
+   * - last beat to the first message on ``rx_msg_o``
+     - 3
+     - verdict and extraction, the flagged beat being among the first S messages
+   * - ``rx_msg_o`` to ``m_axis``
+     - ``DetReleaseLat``
+     - release unit
+
+The drain bound is the sum of the first three rows, 2B + 7 cycles (9, 11 and 15 at x16, x8 and x4), and
+covers a beat from its acceptance to the launch of its flit. ``TRAINED_MIN`` is the sum of all rows, D + r +
+6B + 10 + ``DetReleaseLat``, and saturates at 255. The bound needs no knowledge of the traffic in either
+direction: the other classes never take kept slots, link credit messages go only into the slots of the other
+classes, and the die sends control flits only after acceptance has closed and the drain bound has passed.
+Errors are not covered, because a replay or more than one nak word delays a beat past its due time, and it is
+then delivered late.
+
+The bound is checked in every top-level test. ``ag_det_bound`` holds, for simulation only, the acceptance cycle
+of every flagged beat that has not launched, and asserts that none gets older than the drain bound, one cycle
+more for each nak word after the first. Beats accepted before a replay or a link drop are dropped from the
+check.
+
 Wrappers and ag_top
 -------------------
 
@@ -1021,5 +1118,4 @@ Later work
 Two parts of the requirements are not built:
 
 - Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
-  stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
-  ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
+  checks of ``DET_N`` and ``STREAM_SHARE`` and the late counter.
