@@ -873,8 +873,10 @@ class and length, a data take only for a message longer than one slot, and a lin
 
 Deterministic mode adds a share tier between the link message and the round robin, and a path around the
 stage. The tier keeps a bank of up to ``StreamBankDepth`` (4) stream credits of each kind, taken from the
-mirrors one per cycle ahead of the round robin while the die is in deterministic mode and the stream is
-eligible. ``ag_stream`` accepts a flagged beat only while the bank covers it, so the beat never waits for a
+mirrors one per cycle while the die is in deterministic mode and the stream is eligible. A fill uses the take
+port in cycles the round robin leaves free, and goes ahead of the round robin only while the bank holds fewer
+than two credits. Fills that always went first fell in the cycles after the kept slots were used, which are
+the cycles in which the other classes can be picked, and halved their rate in ``det_send_x16``. ``ag_stream`` accepts a flagged beat only while the bank covers it, so the beat never waits for a
 credit. A flagged beat at the queue head skips the round robin and the stage: it is offered from the queue head
 with ``pick_kept_o``, uses a bank credit, and goes ahead of the staged message, which waits a cycle. The round
 robin leaves the stream out while its head is flagged, and the flagged path waits while the stage holds an
@@ -1092,6 +1094,55 @@ The bound is checked in every top-level test. ``ag_det_bound`` holds, for simula
 of every flagged beat that has not launched, and asserts that none gets older than the drain bound, one cycle
 more for each nak word after the first. Beats accepted before a replay or a link drop are dropped from the
 check.
+
+With ``DetReleaseLat`` at 4, ``TRAINED_MIN`` is D + r + 20 at x16, D + r + 26 at x8 and D + r + 38 at x4. The
+PHY model gives D of about the wire delay plus 10 cycles, so a ``DET_N`` of 64 is reached up to D + r = 44 at
+x16 (a wire of about 34 cycles), 38 at x8 (about 28 cycles) and 26 at x4 (about 16 cycles). At the longest wire
+of the specification, where ``rate_x16`` measures D = 50, the trained minimum is 70 or 71 at x16, 76 or 77 at x8
+and 88 or 89 at x4, so deterministic mode is not available there at any width. The runs below measured the
+time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRAINED_MIN`` less
+``DetReleaseLat``. They ran on this branch merged with the time and release units, because the settings come
+from ``ag_regs`` and ``ag_time``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 8 8 14 15 15
+
+   * - ``make test-top TB_TESTS=``
+     - Width
+     - Wire
+     - D
+     - ``TRAINED_MIN``
+     - Worst measured
+     - Allowed
+   * - ``det_send_x16:501``
+     - x16
+     - 28
+     - 38
+     - 58
+     - 53
+     - 54
+   * - ``det_send_x8:502``
+     - x8
+     - 20
+     - 29
+     - 56
+     - 50
+     - 52
+   * - ``det_send_x4:503``
+     - x4
+     - 1
+     - 11
+     - 49
+     - 44
+     - 45
+   * - ``det_send_share1:504`` (share 1)
+     - x16
+     - 10
+     - 20
+     - 41
+     - 34
+     - 37
 
 Wrappers and ag_top
 -------------------

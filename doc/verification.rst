@@ -231,6 +231,16 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
        sink of die B is held not ready, and each coherence class must keep half of its rate measured before, in
        two windows of the stall
      - rate per channel before and in each window, peak store use
+   * - ``det_send_x16``, ``_x8``, ``_x4``, ``det_send_share1``
+     - 501 to 504
+     - die A in deterministic mode at ``DET_N`` equal to ``TRAINED_MIN`` (x16 at a 28-cycle wire, x8 at 20,
+       x4 at 1, and x16 at 10 with ``STREAM_SHARE`` 1), saturating stream and one-slot coherence traffic both
+       ways: ``TRAINED_MIN`` equal to the sum of the terms in the microarchitecture document, at most
+       ``STREAM_SHARE`` beats accepted in any flit time, the flag and due time (acceptance time plus
+       ``DET_N``) of every beat as die B's flit unit extracts it, no beat later there than ``TRAINED_MIN``
+       less ``DetReleaseLat``, the stream at least 90% of its share and coherence at least 80% of the
+       messages the kept slots leave (designer's test, it reads die B's ``rx_msg_o``)
+     - worst time from acceptance to die B's ``rx_msg_o``, rates, most beats per flit time
    * - ``replay_ber_x16``, ``replay_ber_x4``
      - 141, 142
      - random bit errors on the lanes under stream and coherence traffic both ways; nothing lost, duplicated or

@@ -262,14 +262,20 @@ module ag_arb
 
   // STREAM CREDIT BANK
   // In deterministic mode the share tier keeps up to StreamBankDepth stream credits of each kind taken ahead,
-  // so an accepted beat never waits for credit. A fill uses the take port of the mirrors and goes ahead of
-  // the round robin. Leaving the mode returns what is left once no flagged beat needs it. The flush waits
-  // for a cycle without a link credit message, whose counts could otherwise overflow the return sum.
+  // so an accepted beat never waits for credit. A fill uses the take port of the mirrors in a cycle the
+  // round robin leaves free, and goes ahead of it only when the bank holds less than a flit's share. Fills
+  // that always went first would fall in the cycles after the kept slots are used, which are the cycles in
+  // which the other classes can be picked, and halve their rate. Leaving the mode returns what is left once
+  // no flagged beat needs it. The flush waits for a cycle without a link credit message, whose counts could
+  // otherwise overflow the return sum.
   logic [StreamBankW-1:0] bank_d;
+  logic                   fill_ok;
+  logic                   wrr_wants;
 
-  assign bank_fill = det_mode_i && link_up_i && !cold_start_i
-                     && (bank_q < StreamBankW'(StreamBankDepth))
-                     && head_ok[CLS_STREAM] && data_ok[CLS_STREAM];
+  assign fill_ok = det_mode_i && link_up_i && !cold_start_i && (bank_q < StreamBankW'(StreamBankDepth))
+                   && head_ok[CLS_STREAM] && data_ok[CLS_STREAM];
+  assign wrr_wants = can_pick && !link_pick && (candidate != '0);
+  assign bank_fill = fill_ok && (!wrr_wants || (bank_q < StreamBankW'(DetShareMax)));
   assign bank_flush = !det_mode_i && (bank_q != '0) && !stream_flagged && !rx_link_valid_i
                       && !cold_start_i;
 
@@ -292,11 +298,11 @@ module ag_arb
   assign stream_staged_o = stage_stream;
 
   // PICK ORDER
-  // Link credit messages first, then the stream bank, then the weighted round robin over data classes.
+  // Link credit messages first, then the weighted round robin over data classes, with a low bank ahead of it.
   class_vec_t wrr_grant;
   logic       data_pick;
 
-  assign data_pick  = can_pick && !link_pick && !bank_fill && (candidate != '0);
+  assign data_pick  = wrr_wants && !bank_fill;
   assign data_take  = data_pick ? wrr_grant : '0;
   assign tx_ready_o = data_take | (class_vec_t'(direct_take) << CLS_STREAM);
 

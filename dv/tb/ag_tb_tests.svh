@@ -427,6 +427,9 @@ class ag_tb_tests;
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
 
+  // deterministic sending side
+  `include "tests/ag_tb_test_det_send.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -517,6 +520,12 @@ class ag_tb_tests;
       "stream_stall":    test_stream_stall(WIDTH_X16);
       "coh_stall_x4":    test_coh_stall(WIDTH_X4);
       "stream_stall_x4": test_stream_stall(WIDTH_X4);
+
+      // deterministic sending side
+      "det_send_x16":    test_det_send(WIDTH_X16, 28, 2);
+      "det_send_x8":     test_det_send(WIDTH_X8, 20, 2);
+      "det_send_x4":     test_det_send(WIDTH_X4, 1, 2);
+      "det_send_share1": test_det_send(WIDTH_X16, 10, 1);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -63,10 +63,15 @@ TB_TESTS += coh_data_mix:111
 TB_TESTS += stream_stall:121
 TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 
+# deterministic sending side
+TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := axi_s1:133 reset_b:62
+# the deterministic settings come from ag_regs and ag_time, which are not merged on this branch
+TB_KNOWN_FAIL += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
