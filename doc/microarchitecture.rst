@@ -1101,8 +1101,7 @@ x16 (a wire of about 34 cycles), 38 at x8 (about 28 cycles) and 26 at x4 (about 
 of the specification, where ``rate_x16`` measures D = 50, the trained minimum is 70 or 71 at x16, 76 or 77 at x8
 and 88 or 89 at x4, so deterministic mode is not available there at any width. The runs below measured the
 time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRAINED_MIN`` less
-``DetReleaseLat``. They ran on this branch merged with the time and release units, because the settings come
-from ``ag_regs`` and ``ag_time``.
+``DetReleaseLat``.
 
 .. list-table::
    :header-rows: 1
