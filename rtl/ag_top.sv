@@ -204,6 +204,16 @@ module ag_top
   logic                                             train_ctrl_ready;
   logic                                             ctrl_tx_launch;
 
+  // DETERMINISTIC STREAM SENDING
+  logic                                             pick_kept;
+  logic             [StreamBankW-1:0]               stream_bank;
+  logic                                             stream_staged;
+  logic                                             det_slot;
+  logic                                             det_plain;
+  logic                                             det_accept;
+  logic             [            1:0]               det_launch;
+  logic                                             tx_new_ok;
+
   // TRAINING
   train_status_t                                    train_status;
   logic                                             train_sb_tx_valid;
@@ -373,11 +383,6 @@ module ag_top
       .det_late_i          (det_late)
   );
 
-  // Provisional bound sources until ag_det_bound is instantiated: no trained minimum and the longest
-  // drain wait before a control flit.
-  assign trained_min = '0;
-  assign tx_drain    = '1;
-
   always_comb begin
     train_cfg             = cfg;
     train_cfg.retrain_req = time_retrain_req;
@@ -505,6 +510,7 @@ module ag_top
       .nak_timer_i        (nak_timer),
       .pick_valid_i       (pick_valid),
       .pick_msg_i         (pick_msg),
+      .pick_kept_i        (pick_kept),
       .pick_held_i        (pick_held),
       .pick_ready_o       (pick_ready),
       .pack_slots_free_o  (pack_slots_free),
@@ -551,7 +557,27 @@ module ag_top
       .cnt_replay_o       (replay_cnt_replay),
       .cnt_timeout_o      (replay_cnt_timeout),
       .drop_stream_o      (replay_drop_stream),
-      .drop_coh_o         (replay_drop_coh)
+      .drop_coh_o         (replay_drop_coh),
+      .det_keep_i         (det_cfg.det_mode ? det_cfg.share : '0),
+      .det_slot_o         (det_slot),
+      .det_plain_o        (det_plain),
+      .det_launch_o       (det_launch),
+      .tx_new_ok_o        (tx_new_ok)
+  );
+
+  ag_det_bound u_det_bound (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .link_up_i    (train_status.up),
+      .width_i      (width),
+      .one_way_i    (train_status.one_way),
+      .rtt_odd_i    (train_status.rtt[0]),
+      .trained_min_o(trained_min),
+      .tx_drain_o   (tx_drain),
+      .det_accept_i (det_accept),
+      .det_launch_i (det_launch),
+      .tx_new_ok_i  (tx_new_ok),
+      .nak_sent_i   (tx_nak_sent)
   );
 
   ag_arb u_arb (
@@ -562,14 +588,18 @@ module ag_top
       .peer_adv_i        (peer_adv),
       .local_adv_i       (local_adv),
       .weight_i          (weight),
+      .det_mode_i        (det_cfg.det_mode),
       .tx_valid_i        (class_tx_valid),
       .tx_msg_i          (class_tx_msg),
       .tx_ready_o        (class_tx_ready),
       .pick_valid_o      (pick_valid),
       .pick_held_o       (pick_held),
       .pick_msg_o        (pick_msg),
+      .pick_kept_o       (pick_kept),
       .pick_ready_i      (pick_ready),
       .pack_slots_free_i (pack_slots_free),
+      .stream_bank_o     (stream_bank),
+      .stream_staged_o   (stream_staged),
       .hdr_credit_valid_o(hdr_credit_valid),
       .hdr_credit_class_o(hdr_credit_class),
       .hdr_credit_count_o(hdr_credit_count),
@@ -628,6 +658,13 @@ module ag_top
       .rx_valid_i           (class_rx_valid),
       .rx_msg_i             (class_rx_msg),
       .time_i               (time_o[31:0]),
+      .det_cfg_i            (det_cfg),
+      .det_open_i           (det_open_next),
+      .det_write_i          (det_write),
+      .det_slot_i           (det_slot),
+      .det_bank_i           (stream_bank),
+      .det_plain_i          (det_plain || stream_staged),
+      .det_accept_o         (det_accept),
       .axi_en_i             (axi_en),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
@@ -748,8 +785,6 @@ module ag_top
   );
 
   // ASSERTIONS
-  // det_open_next feeds the stream sender's ready once that lands
-  `AG_COVER(DetOpenNext, det_open_next, clk_i, rst_n)
   `AG_ASSERT_KNOWN(SbValidKnown, sb_tx_valid_o, clk_i, rst_n)
   `AG_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid_o, clk_i, rst_n)
 
