@@ -95,8 +95,8 @@ delayed lane, with the other lanes' skew on top.
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 95.6% (1.848 against 1.934 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 35, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 121, 128, 144 cycles | 73, 77, 76 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 39, 42, 50 cycles (worst of 23, 24, 26 held samples) | `make test-top` (replay_hold_*_short) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 27, 24, 21 held samples) | `make test-top` (replay_hold_*_long) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 50 cycles (worst of 24, 22, 26 held samples) | `make test-top` (replay_hold_*_short) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 22, 24, 25 held samples) | `make test-top` (replay_hold_*_long) |
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
@@ -110,7 +110,7 @@ delayed lane, with the other lanes' skew on top.
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 16.0 minutes for the whole `bash .ci/run` on an idle machine, package installs included (missed, see known issues) | `bash .ci/run` |
 
-`make test-top` runs 68 tests, and all 68 passed in the last run, `axi_s1` seed 133 included although it is still listed below as a known failure. `make test-unit` runs 33 tests, which all
+`make test-top` runs 72 tests. In the last run 70 passed, `axi_s1` seed 133 included although it is still listed below as a known failure, and `regs` and `time_sync` failed on the deterministic-mode checks (`TRAINED_MIN` after a write, `STATUS.det_open` after `det_mode` is set). `make test-unit` runs 33 tests, which all
 pass.
 
 ## Planted faults
