@@ -73,26 +73,27 @@ Results
      - Value
      - Make target
    * - Cells after mapping (macros included)
-     - 350,329
+     - 500,921
      - ``make synth``
    * - RAM macros
-     - 10
+     - 28
      - ``make synth``
    * - Cell and macro area
-     - 50,424 um\ :sup:`2`
+     - 76,933 um\ :sup:`2`
      - ``make synth``
    * - Worst setup slack at WC
-     - +525.5 ps (met, no failing endpoint)
+     - +442.2 ps (met, no failing endpoint)
      - ``make synth``
    * - Worst hold slack at BC
-     - -1.9 ps
+     - +1.5 ps
      - ``make synth``
    * - Run time (Yosys on one core, machine shared with other builds)
-     - 80 min synthesis, 2.5 min timing
+     - 100 min synthesis, of which 45 min in ABC
      - ``make synth``
 
-These figures are from the design before the receive buffer was split into head and data stores, so the
-ten macros are the single 128 x 640 receive RAM. The worst paths at WC were these:
+These figures are from the design with the split receive stores, replay and the AXI bridge, before the time
+unit and the deterministic stream path were added. The 28 macros are the eight replay RAM macros and the
+twenty of the two receive stores. The worst paths at WC were these:
 
 .. list-table::
    :header-rows: 1
@@ -102,40 +103,35 @@ ten macros are the single 128 x 640 receive RAM. The worst paths at WC were thes
      - End
      - Slack (ps)
      - Levels
-   * - ``coh_req_tx_valid_i`` (port)
+   * - ``paddr_i`` (port)
      - ``u_regs.cnt_q`` (event counter)
-     - +525.5
-     - 25
+     - +442.2
+     - 28
    * - ``s_axis_tvalid_i`` (port)
      - ``u_regs.cnt_q``
-     - +559.9
-     - 23
-   * - ``paddr_i`` (port)
-     - ``u_regs.cnt_q``
-     - +604.3
-     - 25
-   * - ``u_arb.u_credit_tx.return_q``
-     - ``u_arb.u_credit_tx.pool_free_q``
-     - +1,644.1
+     - +456.6
      - 27
-   * - ``u_proto.u_coh_req.tx_ready_o``
-     - ``u_regs.cnt_q``
-     - +1,675.8
-     - 26
-   * - ``u_flit.u_pack.pack_slots_free_o`` (pick handshake)
-     - ``u_proto.u_coh_rsp.u_tx_fifo.count_o``
-     - +2,008.6
-     - 26
+   * - ``s_axi_rready_i`` (port)
+     - ``u_proto.u_axi_sub.u_rd_track`` (age and list state)
+     - +504.7
+     - 31
+   * - ``u_proto.u_axi_sub.u_owed_fifo.rd_ptr_q``
+     - ``u_proto.u_axi_sub.u_wr_track.id_head_q``
+     - +1,496.1
+     - 35
+   * - ``u_flit.u_replay.oldest_q``
+     - ``u_arb.u_credit_rx.owed_q``
+     - +1,557.7
+     - 33
+   * - ``u_train.u_map.width_o``
+     - ``u_flit.u_send.stage_image``
+     - +1,558.1
+     - 28
 
-The port paths lead because of the 40% input delay. Each one forms an accept event from an input valid and a
-queue ready and adds it into a 64-bit counter in the same cycle. Between registers the worst path is the
-credit return into the sender's shared pool. The other units have wide margins: ``ag_lane`` +1,916 ps,
-``ag_train`` with its helpers +1,873 ps, ``ag_flit`` with its CRC trees +1,967 ps and the time counter
-+2,479 ps. No RTL change was made for timing.
-
-The worst hold slack comes from ``u_flit.u_extract.msg_o`` driving the receive RAM's ``wdata_in`` with no gate
-between. The macro asks for 50 ps of hold, which is more than the flop's clock-to-output at BC. The flow's
-hold repair after the clock tree adds a buffer there.
+The port paths lead because of the 40% input delay. The register block forms an event from a port handshake
+and adds it into a counter in the same cycle, and the AXI read tracker updates its age and list state from
+``s_axi_rready_i`` directly. Between registers the worst path runs from the owed-W FIFO of the AXI subordinate
+into the write tracker, with about half the period to spare. No RTL change was made for timing.
 
 Limits
 ------
