@@ -54,8 +54,8 @@ is not built yet, the row says which.
      - high
      - Stamps are taken at lane boundaries, after control words on transmit and after deskew on receive.
        ``ag_lane`` announces each marker a flit ahead.
-     - Ping and echo stamps now: the launch-prediction assertion in the flit unit and the round trip
-       checked at every width. The forced marker into sync flits waits for time sync.
+     - The launch-prediction assertion in the flit unit. ``time_marker``: markers forced right before and one
+       flit before ping, echo, sync and acknowledge flits, with equal counters and exact latency.
    * - R6
      - A slave die resets and accepts stream beats before the sync, so their due times are in an unrelated
        time base, and a beat replayed 40,000 cycles late looks early in a 16-bit compare.
@@ -63,8 +63,8 @@ is not built yet, the row says which.
      - Acceptance stays closed after every link-up until the sync is acknowledged. Due times are 32 bits.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
-     - Waits for deterministic mode: die reset of slave and master with the stream running, and a retrain
-       with a lost stream flit.
+     - ``time_die_reset``: reset of the slave and then of the master in deterministic mode with the stream
+       running. ``time_lost_beat``: a lost stream flit and a retrain, late beats counted and none early.
    * - R7
      - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
        per-die setting unknown to the far side.

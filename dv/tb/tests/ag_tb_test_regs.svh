@@ -158,8 +158,13 @@ task automatic test_regs();
   expect_reg(DieA, RegStatus, value, 32'h0000_00FF, "STATUS after a write");
 
   // read-write fields, reserved bits read zero
-  reg_write(DieA, RegDetN, 32'hFFFF_FFAA);
-  expect_reg(DieA, RegDetN, 32'h0000_002A, '1, "DET_N");
+  // DET_N takes a value of 24 to 64 that is not below TRAINED_MIN
+  reg_read(DieA, RegTrainedMin, value);
+  if (value < 32'd42) value = 32'd42;
+  if (value <= 32'd64) begin
+    reg_write(DieA, RegDetN, 32'hFFFF_FF80 | value);
+    expect_reg(DieA, RegDetN, value, '1, "DET_N");
+  end
   reg_write(DieA, RegDetN, 32'd64);
   reg_write(DieA, RegReplayTimeout, 32'hFFFF_1234);
   expect_reg(DieA, RegReplayTimeout, 32'h00FF_1234, '1, "REPLAY_TIMEOUT");
