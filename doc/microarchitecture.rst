@@ -1203,7 +1203,8 @@ step still drops it (covered by ``SlaveBusyDrop``), and the master's retry repea
 requested by ``CTRL.sync`` launches. On the slave it is set in the cycle after the launch of its acknowledge
 and cleared whenever the state is neither link-up nor up. This also clears it when a training that got as far
 as link-up on the slave fails before up, which the specification does not mention, and keeps a stale time base
-from opening acceptance after such a failure.
+from opening acceptance after such a failure. Both flags are also gated by the link state on their way out, so
+``STATUS.synced`` falls in the same cycle as ``STATUS.up``.
 
 Control message merge
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1246,8 +1247,8 @@ one is applied and a held offset, one control message in flight and launches onl
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
 when synced and in deterministic mode and not below the trained minimum, closed after a setting write and after
 a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
-in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, a synced master only while
-up and the sync spacing.
+in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced flags that clear
+after a link drop and the sync spacing.
 
 Wrappers and ag_top
 -------------------

@@ -248,7 +248,8 @@ module ag_time_sync
   end
 
   assign msg_valid_o = sync_valid_q || ack_valid_q;
-  assign synced_o    = time_master_i ? master_synced_q : slave_synced_q;
+  // Both flags clear a cycle after the link state changes, so the state gates them as well.
+  assign synced_o    = time_master_i ? master_synced_q && up_i : slave_synced_q && link_live;
 
   // ASSERTIONS
   `AG_ASSERT(OneRole, !(sync_valid_q && ack_valid_q))
@@ -256,7 +257,8 @@ module ag_time_sync
   `AG_ASSERT(SyncInOrder, !(sync_valid_q && in_air_q) && !(in_air_q && wait_ack_q))
   `AG_ASSERT(AckAfterStep, $rose(ack_valid_q) |-> $past(step_busy_i))
   `AG_ASSERT(SyncHeld, sync_valid_q && !msg_ready_i && master_on |=> sync_valid_q && $stable(tag_q))
-  `AG_ASSERT(MasterSyncedOnlyUp, time_master_i && synced_o |-> up_i)
+  `AG_ASSERT(SyncedClearsOnDrop, master_synced_q && !master_on |=> !master_synced_q)
+  `AG_ASSERT(SlaveSyncedClears, slave_synced_q && !link_live |=> !slave_synced_q)
   `AG_ASSERT(SlaveSyncOnlyLive, take |-> link_live)
   `AG_ASSERT(SyncSpacing, build |-> timer_q >= TimerW'(GapCycles))
   `AG_ASSERT_KNOWN(MsgValidKnown, msg_valid_o)
