@@ -1228,7 +1228,9 @@ Acceptance
 leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
 same cycle. The next value is low when any of these holds in the current cycle:
 
-* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``.
+* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``. Up must also have been high in
+  the cycle before, because the trained minimum of a new link-up is loaded one cycle after the rise of up, and a
+  slave can be synced in the link-up state already.
 * ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
   The cycle after such a write, in which the new setting shows first, is therefore always closed.
 * ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle

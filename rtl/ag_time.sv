@@ -157,6 +157,7 @@ module ag_time
   logic             retrain_fire;
   logic             ctrl_busy_d;
   logic             det_open_d;
+  logic             up_q;  // the trained minimum is loaded one cycle after up rises
   logic             det_open_q;
   logic [      7:0] closed_q;
 
@@ -166,8 +167,9 @@ module ag_time
   assign ctrl_busy_d = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
                                      hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
                                      (own_valid && own_ready));
-  assign det_open_d = det_cfg_i.det_mode && synced && !det_write_i && !drop_close && drop_timer_q == '0 &&
-                      !retrain_hold && TrainedMinW'(det_cfg_i.n) >= trained_min_i && !ctrl_busy_d;
+  assign det_open_d = det_cfg_i.det_mode && synced && up_i && up_q && !det_write_i && !drop_close &&
+                      drop_timer_q == '0 && !retrain_hold && TrainedMinW'(det_cfg_i.n) >= trained_min_i &&
+                      !ctrl_busy_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,6 +178,7 @@ module ag_time
       retrain_sent_q  <= 1'b0;
       retrain_timer_q <= '0;
       det_open_q      <= 1'b0;
+      up_q            <= 1'b0;
       closed_q        <= '1;
     end else begin
       if (drop_close) begin
@@ -193,6 +196,7 @@ module ag_time
       end
 
       det_open_q <= det_open_d;
+      up_q       <= up_i;
       if (det_open_q) begin
         closed_q <= '0;
       end else if (closed_q != '1) begin

@@ -89,6 +89,7 @@ endtask
 task automatic test_time_sync();
   logic [31:0] value;
   logic [31:0] ctrl_master;
+  logic [31:0] trained_min[NumDies];
   longint unsigned start;
   longint unsigned gap_before;
   bit dropped;
@@ -137,18 +138,29 @@ task automatic test_time_sync();
   // DET_N and STREAM_SHARE refusals
   unit_det_writes(DieA);
 
-  // deterministic mode on both dies: acceptance opens once synced, and closes for a sync
+  // deterministic mode on both dies: acceptance opens once synced unless DET_N is below TRAINED_MIN, and the
+  // master's acceptance closes for a sync
   for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegTrainedMin, trained_min[d]);
     value = (d == DieA) ? ctrl_master : CtrlReset;
     value[UnitCtrlDetMode] = 1'b1;
     reg_write(d, RegCtrl, value);
   end
-  for (int d = 0; d < NumDies; d++) unit_wait_status(d, UnitStatusDetOpen, 1'b1, 2000, "after det_mode was set");
-  value = ctrl_master;
-  value[UnitCtrlDetMode] = 1'b1;
-  reg_write(DieA, RegCtrl, value | (32'h1 << UnitCtrlSync));
-  unit_wait_status(DieA, UnitStatusDetOpen, 1'b0, 200, "on the master after CTRL.sync");
-  unit_wait_status(DieA, UnitStatusDetOpen, 1'b1, 5000, "on the master after the sync exchange");
+  for (int d = 0; d < NumDies; d++) begin
+    if (trained_min[d] <= 64) begin
+      unit_wait_status(d, UnitStatusDetOpen, 1'b1, 2000, "after det_mode was set");
+    end else begin
+      repeat (2000) @(posedge clk);
+      unit_wait_status(d, UnitStatusDetOpen, 1'b0, 1, "with DET_N below TRAINED_MIN");
+    end
+  end
+  if (trained_min[DieA] <= 64) begin
+    value = ctrl_master;
+    value[UnitCtrlDetMode] = 1'b1;
+    reg_write(DieA, RegCtrl, value | (32'h1 << UnitCtrlSync));
+    unit_wait_status(DieA, UnitStatusDetOpen, 1'b0, 200, "on the master after CTRL.sync");
+    unit_wait_status(DieA, UnitStatusDetOpen, 1'b1, 5000, "on the master after the sync exchange");
+  end
   for (int d = 0; d < NumDies; d++) reg_write(d, RegCtrl, (d == DieA) ? ctrl_master : CtrlReset);
   for (int d = 0; d < NumDies; d++) unit_wait_status(d, UnitStatusDetOpen, 1'b0, 200, "after det_mode was cleared");
   unit_time_agree("after the deterministic-mode sync");
@@ -170,5 +182,6 @@ task automatic test_time_sync();
   check_ports = 1;
   unit_time_agree("after the master's reset, slave ahead");
   health_check(0);
-  figures = $sformatf("linkup=%0d gap_before=%0d reads=%0d %s", linkup_cycles, gap_before, reads, phy_figures());
+  figures = $sformatf("linkup=%0d gap_before=%0d reads=%0d trained_min A=%0d B=%0d %s", linkup_cycles, gap_before,
+                      reads, trained_min[DieA], trained_min[DieB], phy_figures());
 endtask
