@@ -66,6 +66,9 @@ TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 # time sync
 TB_TESTS += time_sync:401
 
+# deterministic sending side
+TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
