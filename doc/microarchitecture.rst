@@ -1236,7 +1236,8 @@ step still drops it (covered by ``SlaveBusyDrop``), and the master's retry repea
 requested by ``CTRL.sync`` launches. On the slave it is set in the cycle after the launch of its acknowledge
 and cleared whenever the state is neither link-up nor up. This also clears it when a training that got as far
 as link-up on the slave fails before up, which the specification does not mention, and keeps a stale time base
-from opening acceptance after such a failure.
+from opening acceptance after such a failure. Both flags are also gated by the link state on their way out, so
+``STATUS.synced`` falls in the same cycle as ``STATUS.up``.
 
 Control message merge
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1260,7 +1261,9 @@ Acceptance
 leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
 same cycle. The next value is low when any of these holds in the current cycle:
 
-* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``.
+* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``. Up must also have been high in
+  the cycle before, because the trained minimum of a new link-up is loaded one cycle after the rise of up, and a
+  slave can be synced in the link-up state already.
 * ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
   The cycle after such a write, in which the new setting shows first, is therefore always closed.
 * ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle
@@ -1279,8 +1282,8 @@ one is applied and a held offset, one control message in flight and launches onl
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
 when synced and in deterministic mode and not below the trained minimum, closed after a setting write and after
 a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
-in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, a synced master only while
-up and the sync spacing.
+in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced flags that clear
+after a link drop and the sync spacing.
 
 Deterministic bounds
 ~~~~~~~~~~~~~~~~~~~~
