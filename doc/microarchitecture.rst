@@ -439,8 +439,9 @@ message in one cycle, launch exactly when predicted and only then, the stamp equ
 the hold up while a control flit is in flight, a constant width while flits run, payload only while the link
 is up, one-slot control messages, pick lengths of 1 to 5, free slots consistent with the slots used, an empty
 second packer image unless a flit is closed, a closed flit never empty, an arrival pulse before every start of
-flit and only one per flit, claims and writes only of owned buffers, extraction only of busy buffers, and a
-bounded error queue.
+flit and only one per flit, claims and writes only of owned buffers, extraction only of busy buffers, a
+bounded error queue, kept picks only of five-slot messages, kept beats within the keep of their image, the
+other classes behind the kept slots, and no flit choice earlier than the predicted one.
 
 ag_replay
 ---------
@@ -872,6 +873,9 @@ of a code 0 to 11, no owed counter saturation. In ``ag_wrr`` a one-hot grant onl
 whenever there is a request. In ``ag_arb`` no store overflow, a pick only while the link is up and the message
 fits, the stage held until taken, one-hot ``tx_ready_o`` only with ``tx_valid_i``, queue heads of the right
 class and length, a data take only for a message longer than one slot, and a link message only with room.
+In deterministic mode ``ag_arb`` also asserts a kept pick only of a flagged stream head, a bank within its
+depth that holds a credit for every kept pick, no bank fill together with a round-robin pick, and one path at
+a time for the stream.
 
 Deterministic mode adds a share tier between the link message and the round robin, and a path around the
 stage. The tier keeps a bank of up to ``StreamBankDepth`` (4) stream credits of each kind, taken from the
@@ -942,7 +946,9 @@ keep their output FIFOs.
 
 Assertions: valid and data held on every output until taken, queue offers held and stable while not taken, no
 take from a queue in the cold start cycle, output room kept, abort beats only for an open packet, no
-acceptance while closed, received messages of the right class and length.
+acceptance while closed, received messages of the right class and length, a flagged beat accepted only with
+every deterministic condition of the cycle before, and never behind an older beat in the queue while the link
+is up.
 
 A stream beat takes its deterministic flag from ``CTRL.det_mode`` and its due time from bits 31:0 of the time
 counter plus ``DET_N``, both as they stand in its acceptance cycle. In deterministic mode ``s_axis_tready_o``

@@ -139,8 +139,9 @@ task automatic test_regs();
   // read-only registers and fields ignore writes
   reg_write(DieA, RegId, 32'h0);
   expect_reg(DieA, RegId, IdValue, '1, "ID after a write");
-  reg_write(DieA, RegTrainedMin, 32'hFFFF_FFFF);
-  expect_reg(DieA, RegTrainedMin, 32'h0, '1, "TRAINED_MIN after a write");
+  reg_read(DieA, RegTrainedMin, value);
+  reg_write(DieA, RegTrainedMin, ~value);
+  expect_reg(DieA, RegTrainedMin, value, '1, "TRAINED_MIN after a write");
   reg_read(DieA, RegLaneTx, value);
   reg_write(DieA, RegLaneTx, ~value);
   expect_reg(DieA, RegLaneTx, value, '1, "LANE_TX after a write");
@@ -158,8 +159,10 @@ task automatic test_regs();
   expect_reg(DieA, RegStatus, value, 32'h0000_00FF, "STATUS after a write");
 
   // read-write fields, reserved bits read zero
+  // 42 is taken only while it is not below TRAINED_MIN
+  reg_read(DieA, RegTrainedMin, value);
   reg_write(DieA, RegDetN, 32'hFFFF_FFAA);
-  expect_reg(DieA, RegDetN, 32'h0000_002A, '1, "DET_N");
+  expect_reg(DieA, RegDetN, (value <= 32'd42) ? 32'h0000_002A : 32'd64, '1, "DET_N");
   reg_write(DieA, RegDetN, 32'd64);
   reg_write(DieA, RegReplayTimeout, 32'hFFFF_1234);
   expect_reg(DieA, RegReplayTimeout, 32'h00FF_1234, '1, "REPLAY_TIMEOUT");
