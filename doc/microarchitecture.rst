@@ -360,7 +360,8 @@ marker precedes the next flit.
 A pick accepted in cycle p joins the flit chosen at the first choice after p, which gives a pick-to-launch
 time of 2B + 3 + m cycles at best and 6B + 2 + m at worst, plus any nak words, when no pacing or control flit
 intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at worst
-10B + 2 + m cycles after it was accepted. This only happens while the flits leave full.
+10B + 2 + m cycles after it was accepted. This only happens while the flits leave full, and never to a flagged
+stream beat, which goes into the kept slots of the closed flit.
 
 The stamp of a control message is written at d as ``time_i + 2B + 2 + m``. After the choice the lane takes one
 beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak word planned
