@@ -64,7 +64,8 @@ is not built yet, the row says which.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
      - Waits for deterministic mode: die reset of slave and master with the stream running, and a retrain
-       with a lost stream flit.
+       with a lost stream flit. The receive side alone: ``make test-unit-release`` (``late``, ``stall``)
+       shows no flagged beat early and one late pulse for every beat shown after its due cycle.
    * - R7
      - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
        per-die setting unknown to the far side.
