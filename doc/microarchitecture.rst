@@ -1041,9 +1041,9 @@ its reads in flight holds fewer than four beats. That cycle is the latest of thr
 
 An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
 acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
-of four cycles (leave, ready, read, push). The stream share of at most two beats per flit time is not needed
-for the bound. It keeps the average below one beat every two cycles at x16, so in steady traffic the FIFO
-seldom fills.
+of four cycles (leave, ready and read, arrival, head). The stream share of at most two beats per flit time is
+not needed for the bound. It limits the average to one beat every two cycles at x16, so in steady traffic the
+FIFO seldom fills.
 
 The bound starts at the first flagged message. Unflagged stream messages that still wait in the buffer when
 it is written are read ahead of it, so the first flagged beats after a change to deterministic mode can be
