@@ -63,9 +63,10 @@ is not built yet, the row says which.
      - Acceptance stays closed after every link-up until the sync is acknowledged. Due times are 32 bits.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
-     - Waits for deterministic mode: die reset of slave and master with the stream running, and a retrain
-       with a lost stream flit. The receive side alone: ``make test-unit-release`` (``late``, ``stall``)
-       shows no flagged beat early and one late pulse for every beat shown after its due cycle.
+     - ``time_die_reset``: die reset of slave and master in deterministic mode with the stream running, no
+       beat early after the cold link-up. ``time_lost_beat``: a lost stream flit, late beats counted exactly
+       in ``CNT_LATE`` of the receiving die. ``make test-unit-release`` (``late``, ``stall``): no flagged
+       beat early on the receive side and one late pulse for every beat shown after its due cycle.
    * - R7
      - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
        per-die setting unknown to the far side.
