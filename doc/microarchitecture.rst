@@ -989,6 +989,12 @@ valid until it is taken, even if a slave's counter step moves ``time_i`` back be
 only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
 counter step.
 
+Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys synthesis of the unit alone (``synth``
+and ``abc -g`` to two-input gates, 2,546 flops) the longest path is 59 gates, from the FIFO read pointer
+through the due time multiplexer, the compare mapped as a ripple subtraction, the pop and the count of reads
+in flight to the ready flop. If the ASAP7 run shows it short of time, the compare of the next head can be
+registered one cycle ahead against ``time_i + 1``, with a guard for a counter step.
+
 Reading ahead
 ^^^^^^^^^^^^^
 
