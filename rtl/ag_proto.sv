@@ -44,6 +44,15 @@ module ag_proto
     // TIME
     input logic [31:0] time_i,
 
+    // DETERMINISTIC STREAM SENDING
+    input  det_cfg_t                   det_cfg_i,
+    input  logic                       det_open_i,
+    input  logic                       det_write_i,
+    input  logic                       det_slot_i,
+    input  logic     [StreamBankW-1:0] det_bank_i,
+    input  logic                       det_plain_i,
+    output logic                       det_accept_o,
+
     // AXI4 SUBORDINATE (local manager to far die)
     input  logic         s_axi_awvalid_i,
     output logic         s_axi_awready_o,
@@ -356,6 +365,13 @@ module ag_proto
       .rx_det_write_i (rx_det_write_i),
       .rx_held_i      (rx_stream_held_i),
       .rx_first_o     (stream_first),
+      .det_cfg_i      (det_cfg_i),
+      .det_open_i     (det_open_i),
+      .det_write_i    (det_write_i),
+      .det_slot_i     (det_slot_i),
+      .det_bank_i     (det_bank_i),
+      .det_plain_i    (det_plain_i),
+      .det_accept_o   (det_accept_o),
       .drop_o         (stream_drop_o),
       .abort_o        (stream_abort_o),
       .late_o         (stream_late_o)
