@@ -1029,6 +1029,12 @@ valid until it is taken, even if a slave's counter step moves ``time_i`` back be
 only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
 counter step.
 
+Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys synthesis of the unit alone (``synth``
+and ``abc -g`` to two-input gates, 2,546 flops) the longest path is 59 gates, from the FIFO read pointer
+through the due time multiplexer, the compare mapped as a ripple subtraction, the pop and the count of reads
+in flight to the ready flop. If the ASAP7 run shows it short of time, the compare of the next head can be
+registered one cycle ahead against ``time_i + 1``, with a guard for a counter step.
+
 Reading ahead
 ^^^^^^^^^^^^^
 
@@ -1084,9 +1090,9 @@ its reads in flight holds fewer than four beats. That cycle is the latest of thr
 
 An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
 acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
-of four cycles (leave, ready, read, push). The stream share of at most two beats per flit time is not needed
-for the bound. It keeps the average below one beat every two cycles at x16, so in steady traffic the FIFO
-seldom fills.
+of four cycles (leave, ready and read, arrival, head). The stream share of at most two beats per flit time is
+not needed for the bound. It limits the average to one beat every two cycles at x16, so in steady traffic the
+FIFO seldom fills.
 
 The bound starts at the first flagged message. Unflagged stream messages that still wait in the buffer when
 it is written are read ahead of it, so the first flagged beats after a change to deterministic mode can be
