@@ -235,6 +235,8 @@ module ag_tb_phy
   int target_seq[NumDirs];                 // payload flits only: this sequence, -1 for any
   bit target_credit[NumDirs];              // payload flits only: with a credit return in the header
   int target_credit_class[NumDirs];        // that credit class, -1 for any
+  int target_op[NumDirs];                  // control flits only: this link operation, -1 for any
+  int target_head_class[NumDirs];          // payload flits only: this class in slot 0, -1 for any
   int unsigned target_left[NumDirs];       // targeted flits still to corrupt
   int unsigned target_skip[NumDirs];       // matching flits to let through first
 
@@ -257,6 +259,8 @@ module ag_tb_phy
   int unsigned trk_lane0[NumDirs];
   int unsigned trk_width[NumDirs];
   logic [ScrW-1:0] trk_scr0[NumDirs];
+  int unsigned trk_lane2[NumDirs];         // logical lane 2 carries the operation byte of slot 0 in word 0
+  logic [ScrW-1:0] trk_scr2[NumDirs];
   int unsigned trk_words[NumDirs];
   bit trk_hit[NumDirs];
   int unsigned trk_hit_word[NumDirs];
@@ -275,6 +279,8 @@ module ag_tb_phy
       target_seq[d] = -1;
       target_credit[d] = 0;
       target_credit_class[d] = -1;
+      target_op[d] = -1;
+      target_head_class[d] = -1;
       target_left[d] = 0;
       target_skip[d] = 0;
       trk_flit[d] = 0;
@@ -282,6 +288,8 @@ module ag_tb_phy
       trk_lane0[d] = 0;
       trk_width[d] = 16;
       trk_scr0[d] = '0;
+      trk_lane2[d] = 0;
+      trk_scr2[d] = '0;
       trk_words[d] = 0;
       trk_hit[d] = 0;
       trk_hit_word[d] = 0;
@@ -297,6 +305,8 @@ module ag_tb_phy
     target_seq[dir] = seq;
     target_credit[dir] = 0;
     target_credit_class[dir] = -1;
+    target_op[dir] = -1;
+    target_head_class[dir] = -1;
     target_skip[dir] = skip;
     target_left[dir] = count;
   endfunction
@@ -308,9 +318,26 @@ module ag_tb_phy
     target_credit_class[dir] = credit_class;
   endfunction
 
-  function automatic bit target_match(input int unsigned dir, input flit_hdr_t hdr);
+  // corrupt the next count control flits that carry one link operation
+  function automatic void corrupt_next_control(input int unsigned dir, input logic [7:0] op, input int unsigned count,
+                                               input int unsigned skip = 0);
+    corrupt_next(dir, int'(FLIT_CONTROL), -1, count, skip);
+    target_op[dir] = int'(op);
+  endfunction
+
+  // corrupt the next count payload flits whose slot 0 holds a message of one class
+  function automatic void corrupt_next_class(input int unsigned dir, input logic [3:0] head_class,
+                                             input int unsigned count, input int unsigned skip = 0);
+    corrupt_next(dir, int'(FLIT_PAYLOAD), -1, count, skip);
+    target_head_class[dir] = int'(head_class);
+  endfunction
+
+  function automatic bit target_match(input int unsigned dir, input flit_hdr_t hdr, input logic [7:0] head,
+                                      input logic [7:0] op);
     if (target_left[dir] == 0 || target_kind[dir] < 0 || int'(hdr.kind) != target_kind[dir]) return 0;
+    if (hdr.kind == FLIT_CONTROL) return target_op[dir] < 0 || int'(op) == target_op[dir];
     if (hdr.kind != FLIT_PAYLOAD) return 1;
+    if (target_head_class[dir] >= 0 && int'(head[3:0]) != target_head_class[dir]) return 0;
     if (target_seq[dir] >= 0 && int'(hdr.seq) != target_seq[dir]) return 0;
     if (target_credit[dir] && hdr.credit_count == 0) return 0;
     if (target_credit[dir] && target_credit_class[dir] >= 0 && int'(hdr.credit_class) != target_credit_class[dir])
@@ -333,6 +360,7 @@ module ag_tb_phy
     int unsigned lane0;
     int pick;
     logic [LaneW-1:0] key;
+    logic [LaneW-1:0] op_word;
     flit_hdr_t hdr;
     flit_error_t entry;
     bit hit;
@@ -346,6 +374,7 @@ module ag_tb_phy
       if (cw.code == CodeMarker) begin
         markers[p] = 1'b1;
         if (cw.field == 8'd0 && lane0 == NumLanes) lane0 = p;
+        if (cw.field == 8'd2) trk_lane2[dir] = p;
       end
       if (cw.code == CodeNak && trk_lanes[dir][p]) nak_lanes++;
     end
@@ -358,6 +387,7 @@ module ag_tb_phy
       trk_width[dir] = $countones(markers);
       trk_lane0[dir] = (lane0 == NumLanes) ? 0 : lane0;
       trk_scr0[dir] = scr_seed(0);
+      trk_scr2[dir] = scr_seed(2);
       trk_words[dir] = 0;
       trk_hit[dir] = 0;
       return word;
@@ -370,13 +400,14 @@ module ag_tb_phy
 
     // data word of a flit
     key = scr_key(trk_scr0[dir]);
+    op_word = word[trk_lane2[dir]] ^ scr_key(trk_scr2[dir]);
     if (trk_words[dir] == 0) begin
       hdr = flit_hdr_t'(word[trk_lane0[dir]] ^ key);
       hit = 0;
       targeted = 0;
       if (hdr.kind <= FLIT_CONTROL) begin
         flits_seen[dir][hdr.kind]++;
-        if (target_match(dir, hdr)) begin
+        if (target_match(dir, hdr, op_word[7:0], op_word[15:8])) begin
           if (target_skip[dir] != 0) begin
             target_skip[dir]--;
           end else begin

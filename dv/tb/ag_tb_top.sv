@@ -522,15 +522,10 @@ module ag_tb_top;
     int unsigned off_flit;
     assign off_flit = (die == 0) ? u_mon_ab.off_flit : u_mon_ba.off_flit;
 
-    // the time counter counts cycles until time sync exists
-    logic [StampW-1:0] time_last;
+    // u_time checks the time counter
     always @(posedge clk) begin
       if (check_ports && !irq_allowed[die] && irq !== 1'b0)
         tb_error($sformatf("die %s: irq_o high with no interrupt enabled", die ? "B" : "A"));
-      if (check_ports && rst_n[die] && cycle > reset_release[die] + longint'(ResetQuiet) + 1 &&
-          time_now !== time_last + 1'b1)
-        tb_error($sformatf("die %s: time counter went from %0d to %0d", die ? "B" : "A", time_last, time_now));
-      time_last <= time_now;
     end
 
     always @(posedge clk) begin
@@ -555,6 +550,15 @@ module ag_tb_top;
                            c_tx_ready[2], c_rx_valid[0], c_rx_valid[1], c_rx_valid[2]));
     end
   end
+
+  // TIME CHECKER
+  ag_tb_time u_time (
+    .clk_i   (clk),
+    .check_i (check_ports),
+    .rst_ni  ({rst_n[DieB], rst_n[DieA]}),
+    .time_i  ({g_die[1].time_now, g_die[0].time_now}),
+    .tready_i({g_die[1].s_tready, g_die[0].s_tready})
+  );
 
   // TEST CONTROL
   string test_name;

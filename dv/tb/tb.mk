@@ -12,6 +12,7 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_coh_sink.sv \
            $(TB_DIR)/ag_tb_axi_mgr.sv \
            $(TB_DIR)/ag_tb_axi_mem.sv \
+           $(TB_DIR)/ag_tb_time.sv \
            $(TB_DIR)/ag_tb_top.sv
 TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/ag_tb_axi_model.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
