@@ -405,6 +405,76 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
        write clears it
      - cycles to saturate
 
+Deterministic latency
+~~~~~~~~~~~~~~~~~~~~~
+
+Each direction has a latency checker (``dv/tb/ag_tb_det_check.sv``, instances ``u_det_ab`` and ``u_det_ba``)
+that belongs to the reference model. It watches the sending die's APB pins and keeps ``CTRL.det_mode``,
+``DET_N`` and ``STREAM_SHARE`` as the specification says they must be, so tests set them with ordinary register
+writes. A ``DET_N`` write is taken when it lies in 24 to 64 and is not below the ``TRAINED_MIN`` last read from
+that die, so a test reads ``TRAINED_MIN`` after each link-up before it writes ``DET_N``. A read of ``DET_N`` or
+``STREAM_SHARE`` that differs from the kept value is an error.
+
+For every beat accepted on the sending die's ``s_axis`` the checker stores its fields, the acceptance cycle, the
+mode and the ``DET_N`` in force, and the due time. A write that completes at the edge of an acceptance applies
+to the next beat. On the far ``m_axis`` the first cycle in which a beat shows ``TVALID`` must carry the next
+outstanding beat, flagged or not, with TDATA on kept bytes, TKEEP, TLAST, TID and TDEST intact. Abort beats
+are skipped. A flagged beat must first show exactly ``DET_N`` cycles after its acceptance. The checker also
+fails:
+
+* a flagged beat that shows early, in every case;
+* a late one, unless the test allowed late beats when it was accepted (die B's beats in flight when die A
+  retrains, since a retrain started by the peer is not delayed);
+* a flagged beat accepted in the ``old - new`` cycles after a write lowered ``DET_N``;
+* more flagged beats in any window of one flit time (4, 8 or 16 cycles) than the share in force.
+
+After a reset of either die, beats still outstanding may be lost, and a flagged one among them is judged by
+the receiving die's own counter rather than by cycles, because the slave may step its counter. At the end of
+every test ``CNT_LATE`` of each die must equal the late flagged beats seen on its ``m_axis``.
+
+Die A is time master in these tests. The PHY draw of skews, wire, reversal and dead lanes changes only while
+both dies send nothing, between leaving up for a register retrain and the pattern step, which waits for the
+sideband.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 24
+
+   * - Test
+     - Seeds
+     - Checks
+     - Figures
+   * - ``det_x16``, ``det_x8``, ``det_x4``
+     - 401 to 403
+     - use case one: 500 register retrains from die A under traffic, each with a new draw of per-lane skew (0
+       to 96 UI), wire delay (2 to 40 cycles), reversal and dead lanes that keep the width (x8 and x4 through
+       ``CTRL.max_width``). After each link-up and sync, ``TRAINED_MIN`` is read on both dies,
+       ``ERR_STATUS.det_min`` must match ``TRAINED_MIN > DET_N``, and writes of 23, 65 and ``TRAINED_MIN - 1``
+       must be refused with ``det_refused`` and the old value kept. N is then drawn from ``max(24,
+       TRAINED_MIN)`` to 64, or with a minimum above 64 every value from 24 to 64 must be refused. Die A
+       streams at full rate, die B streams at 15% and issues AXI reads and writes. Every flagged beat of die A
+       must be exact, and die A must stay in flit mode for ``DET_N`` cycles after its retrain request. Each
+       retrain carries 400 cycles of traffic after the sync (``+det_window=N``)
+     - trained minimum range, retrains that allowed deterministic mode and those above 64, wire range,
+       refusals, least retrain delay over ``DET_N``, latency histogram, AXI results, wall time
+   * - ``det_min_x16``, ``det_min_x8``, ``det_min_x4``
+     - 411 to 413
+     - review findings R3 and R4: the shortest wire, ``DET_N`` at ``max(24, TRAINED_MIN)``, die A's stream at
+       full rate beside its coherence responses and the R and B responses to die B's AXI reads and writes,
+       for six marker intervals of 4,096 cycles. In every window of 2,000 cycles at least one AXI R beat, one
+       B response and one coherence response must reach die B, at least four flit-mode markers must pass, and
+       every flagged beat must be exact within the share per flit time
+     - least R, B and coherence responses per window, markers, latency histogram, share peak
+   * - ``det_change``
+     - 421
+     - review finding R7 at x16: ``DET_N`` from 64 to the least allowed value and back, then 40 random steps
+       with the mode toggled every fourth step, all under traffic. ``STREAM_SHARE`` writes of 0 and 3 are
+       refused, 1 and 2 taken, and share 1 is held to one beat per flit time. Then retrains onto longer wires
+       (40, 30, 20, 12 cycles, first that fits) must raise ``TRAINED_MIN`` above ``DET_N``, set ``det_min``,
+       and keep ``STATUS.det_open`` low and nothing accepted for 2,000 cycles, until ``DET_N`` is written
+       with the new minimum and traffic is exact again
+     - least N, steps, toggles, lifting wire, trained minimum before and after, latency histogram
+
 Limits
 ~~~~~~
 

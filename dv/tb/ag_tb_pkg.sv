@@ -7,6 +7,9 @@ package ag_tb_pkg;
     input int count
   );
 
+  // monotonic wall clock in seconds, for the run time the long tests print
+  import "DPI-C" function real ag_tb_wall_seconds();
+
   // DIRECTIONS AND CHANNELS
   // direction 0 runs from die A to die B, direction 1 back
   localparam int unsigned NumDirs = 2;

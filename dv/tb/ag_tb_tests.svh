@@ -427,6 +427,9 @@ class ag_tb_tests;
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
 
+  // deterministic latency
+  `include "tests/ag_tb_test_det.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -517,6 +520,15 @@ class ag_tb_tests;
       "stream_stall":    test_stream_stall(WIDTH_X16);
       "coh_stall_x4":    test_coh_stall(WIDTH_X4);
       "stream_stall_x4": test_stream_stall(WIDTH_X4);
+
+      // deterministic latency
+      "det_x16":         test_det_width(WIDTH_X16);
+      "det_x8":          test_det_width(WIDTH_X8);
+      "det_x4":          test_det_width(WIDTH_X4);
+      "det_min_x16":     test_det_min(WIDTH_X16);
+      "det_min_x8":      test_det_min(WIDTH_X8);
+      "det_min_x4":      test_det_min(WIDTH_X4);
+      "det_change":      test_det_change();
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -556,6 +556,44 @@ module ag_tb_top;
     end
   end
 
+  // DETERMINISTIC LATENCY CHECKS, one per direction
+  `define AG_DET_CHECK(NAME, TX, RX, DIRECTION) \
+  ag_tb_det_check #( \
+    .Dir(DIRECTION) \
+  ) NAME ( \
+    .clk_i     (clk), \
+    .tx_rst_ni (rst_n[TX]), \
+    .rx_rst_ni (rst_n[RX]), \
+    .psel_i    (g_die[TX].psel), \
+    .penable_i (g_die[TX].penable), \
+    .pwrite_i  (g_die[TX].pwrite), \
+    .pready_i  (g_die[TX].pready), \
+    .paddr_i   (g_die[TX].paddr), \
+    .pwdata_i  (g_die[TX].pwdata), \
+    .pstrb_i   (g_die[TX].pstrb), \
+    .prdata_i  (g_die[TX].prdata), \
+    .s_tvalid_i(g_die[TX].s_tvalid), \
+    .s_tready_i(g_die[TX].s_tready), \
+    .s_tdata_i (g_die[TX].s_tdata), \
+    .s_tkeep_i (g_die[TX].s_tkeep), \
+    .s_tlast_i (g_die[TX].s_tlast), \
+    .s_tid_i   (g_die[TX].s_tid), \
+    .s_tdest_i (g_die[TX].s_tdest), \
+    .tx_time_i (g_die[TX].time_now), \
+    .m_tvalid_i(g_die[RX].m_tvalid), \
+    .m_tready_i(g_die[RX].m_tready), \
+    .m_tdata_i (g_die[RX].m_tdata), \
+    .m_tkeep_i (g_die[RX].m_tkeep), \
+    .m_tlast_i (g_die[RX].m_tlast), \
+    .m_tid_i   (g_die[RX].m_tid), \
+    .m_tdest_i (g_die[RX].m_tdest), \
+    .rx_time_i (g_die[RX].time_now) \
+  );
+
+  `AG_DET_CHECK(u_det_ab, 0, 1, 0)
+  `AG_DET_CHECK(u_det_ba, 1, 0, 1)
+  `undef AG_DET_CHECK
+
   // TEST CONTROL
   string test_name;
   int unsigned seed;

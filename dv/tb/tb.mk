@@ -12,8 +12,9 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_coh_sink.sv \
            $(TB_DIR)/ag_tb_axi_mgr.sv \
            $(TB_DIR)/ag_tb_axi_mem.sv \
+           $(TB_DIR)/ag_tb_det_check.sv \
            $(TB_DIR)/ag_tb_top.sv
-TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/ag_tb_axi_model.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
+TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/ag_tb_axi_model.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(TB_DIR)/ag_tb_det_check.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
 
 # test name and fixed seed, one line per test or group
@@ -63,6 +64,11 @@ TB_TESTS += coh_data_mix:111
 TB_TESTS += stream_stall:121
 TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 
+# deterministic latency
+TB_TESTS += det_x16:401 det_x8:402 det_x4:403
+TB_TESTS += det_min_x16:411 det_min_x8:412 det_min_x4:413
+TB_TESTS += det_change:421
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
@@ -92,7 +98,7 @@ tb-lint:
 
 $(TB_BIN): $(TB_DEPS)
 	mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/obj -o ../Vag_tb_top $(wildcard rtl/lint.vlt) $(TB_DIR)/tb.vlt -f $(RTL_F) $(TB_SRCS) $(TB_DIR)/ag_dpi.c \
+	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/obj -o ../Vag_tb_top $(wildcard rtl/lint.vlt) $(TB_DIR)/tb.vlt -f $(RTL_F) $(TB_SRCS) $(TB_DIR)/ag_dpi.c $(TB_DIR)/ag_tb_det_check.c \
 	  > $(TB_BUILD)/build.log 2>&1 || (tail -40 $(TB_BUILD)/build.log; exit 1)
 
 # A run counts as passed only with its own PASS line, exit status 0 and no simulator error, so a design

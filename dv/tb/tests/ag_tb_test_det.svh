@@ -1,0 +1,478 @@
+// DETERMINISTIC LATENCY
+localparam int unsigned CtrlDetMode = 4;
+localparam int unsigned CtrlTimeMaster = 5;
+localparam int unsigned StatusSynced = 12;
+localparam int unsigned StatusDetOpen = 13;
+localparam int unsigned ErrDetRefused = 7;
+localparam int unsigned ErrDetMin = 8;
+localparam int unsigned DetRetrains = 500;
+localparam int unsigned DetProgressWindow = 2000;
+
+bit det_on[NumDies];                 // CTRL.det_mode as written
+width_e det_width;                   // CTRL.max_width of die A
+int unsigned det_n_set[NumDies];     // DET_N as the specification keeps it
+longint unsigned det_tm[NumDies];    // TRAINED_MIN from the last link-up
+int unsigned det_refusals;
+int det_off_margin;                  // least lanes-off cycle after a register retrain, minus request plus N
+real det_wall_start;
+
+// SETTINGS
+function automatic logic [31:0] det_ctrl(input int unsigned die, input bit link_en, input bit retrain);
+  logic [31:0] value;
+  value = ctrl_value(link_en, (die == DieA) ? det_width : WIDTH_X16, retrain);
+  value[CtrlDetMode] = det_on[die];
+  value[CtrlTimeMaster] = (die == DieA);
+  return value;
+endfunction
+
+task automatic det_mode(input int unsigned die, input bit on);
+  det_on[die] = on;
+  reg_write(die, RegCtrl, det_ctrl(die, 1'b1, 1'b0));
+endtask
+
+// skew, wire, reversal and dead lanes that keep the width, the same in both directions
+task automatic det_draw_phy(input int wire_cycles);
+  int unsigned spare;
+  int unsigned lane;
+  spare = NumLanes - width_lanes(det_width);
+  wire_delay = (wire_cycles < 0) ? 2 + $urandom % 39 : wire_cycles;
+  reversed = 1'($urandom);
+  dead_count = $urandom % (spare + 1);
+  dead_mask = '0;
+  while ($countones(dead_mask) < dead_count) begin
+    lane = $urandom % NumLanes;
+    dead_mask[lane] = 1'b1;
+  end
+  for (int d = 0; d < NumDirs; d++) begin
+    u_phy.wire_delay[d] = wire_delay;
+    u_phy.reverse[d] = reversed;
+    for (int p = 0; p < NumLanes; p++) begin
+      u_phy.skew[d][p] = $urandom % 97;
+      u_phy.dead[d][p] = dead_mask[p];
+    end
+  end
+endtask
+
+// the wire alone changes, skews and lanes stay
+function automatic void det_set_wire(input int unsigned wire_cycles);
+  wire_delay = wire_cycles;
+  for (int d = 0; d < NumDirs; d++) u_phy.wire_delay[d] = wire_cycles;
+endfunction
+
+function automatic bit det_synced(input int unsigned die);
+  return link_up(die) && status_value[die][StatusSynced];
+endfunction
+
+task automatic det_wait_synced(input longint unsigned limit);
+  longint unsigned start;
+  start = cycle;
+  for (int d = 0; d < NumDies; d++) status_fresh[d] = 0;
+  while (!(det_synced(DieA) && det_synced(DieB)) && cycle - start < limit) @(posedge clk);
+  if (!(det_synced(DieA) && det_synced(DieB)))
+    tb_error($sformatf("STATUS.synced not set on both dies %0d cycles after the link-up (A %08h, B %08h)", limit,
+                       status_value[DieA], status_value[DieB]));
+endtask
+
+// BRING-UP
+// Die A is time master and carries the width cap. Both dies start in reliable mode.
+task automatic det_bring_up(input width_e width, input int wire_cycles);
+  det_width = width;
+  det_refusals = 0;
+  det_off_margin = 1 << 30;
+  for (int d = 0; d < NumDies; d++) begin
+    det_on[d] = 0;
+    det_n_set[d] = int'(DetNMax);
+    det_tm[d] = 0;
+  end
+  draw_phy(1'b0, 0, 1'b0);
+  det_draw_phy(wire_cycles);
+  reset_both(16);
+  reg_write(DieA, RegCtrl, det_ctrl(DieA, 1'b0, 1'b0));
+  reg_write(DieA, RegCtrl, det_ctrl(DieA, 1'b1, 1'b0));
+  poll_en = 1;
+  wait_link_up(200000, linkup_cycles);
+  det_wait_synced(20000);
+  check_link_shape(width_lanes(width));
+  u_det_ab.flit_cycles = 32'(width_cycles(width));
+  u_det_ba.flit_cycles = 32'(width_cycles(width));
+  u_det_ab.enable = 1;
+  u_det_ba.enable = 1;
+endtask
+
+// DET_N WRITES
+task automatic det_refuse(input int unsigned die, input int unsigned value);
+  logic [31:0] data;
+  reg_write(die, RegDetN, 32'(value));
+  reg_read(die, RegDetN, data);
+  if (data != det_n_set[die])
+    tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d must be refused, DET_N reads %0d, held %0d",
+                       die_name(die), value, det_tm[die], data, det_n_set[die]));
+  reg_read(die, RegErrStatus, data);
+  if (!data[ErrDetRefused])
+    tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d left ERR_STATUS.det_refused clear",
+                       die_name(die), value, det_tm[die]));
+  reg_write(die, RegErrStatus, 32'(1) << ErrDetRefused);
+  det_refusals++;
+endtask
+
+task automatic det_accept(input int unsigned die, input int unsigned value);
+  logic [31:0] data;
+  reg_write(die, RegDetN, 32'(value));
+  reg_read(die, RegDetN, data);
+  if (data != value)
+    tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d must be taken, DET_N reads %0d", die_name(die),
+                       value, det_tm[die], data));
+  reg_read(die, RegErrStatus, data);
+  if (data[ErrDetRefused])
+    tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d set ERR_STATUS.det_refused", die_name(die),
+                       value, det_tm[die]));
+  det_n_set[die] = value;
+endtask
+
+task automatic det_share(input int unsigned die, input int unsigned value, input bit taken);
+  logic [31:0] data;
+  logic [31:0] held;
+  reg_read(die, RegStreamShare, held);
+  reg_write(die, RegStreamShare, 32'(value));
+  reg_read(die, RegStreamShare, data);
+  if (data != (taken ? 32'(value) : held))
+    tb_error($sformatf("die %s: STREAM_SHARE reads %0d after a write of %0d, expected %0d", die_name(die), data,
+                       value, taken ? 32'(value) : held));
+  reg_read(die, RegErrStatus, data);
+  if (data[ErrDetRefused] == taken)
+    tb_error($sformatf("die %s: STREAM_SHARE write of %0d gives ERR_STATUS.det_refused %0b", die_name(die), value,
+                       data[ErrDetRefused]));
+  reg_write(die, RegErrStatus, 32'(1) << ErrDetRefused);
+endtask
+
+// After a link-up: TRAINED_MIN, the det_min event, refusals below the minimum and outside 24 to 64, then an N
+// drawn from the allowed range, or with the minimum above 64 every value refused.
+task automatic det_program(input int unsigned die, input bit refusals, input bit lowest, output bit allowed);
+  logic [31:0] data;
+  int unsigned low;
+  reg_read(die, RegTrainedMin, data);
+  det_tm[die] = longint'(data);
+  reg_read(die, RegErrStatus, data);
+  if (data[ErrDetMin] !== (det_tm[die] > longint'(det_n_set[die])))
+    tb_error($sformatf("die %s: link-up with TRAINED_MIN %0d and DET_N %0d gives ERR_STATUS.det_min %0b",
+                       die_name(die), det_tm[die], det_n_set[die], data[ErrDetMin]));
+  reg_write(die, RegErrStatus, (32'(1) << ErrDetMin) | (32'(1) << ErrDetRefused));
+  if (det_on[die] && det_tm[die] > longint'(det_n_set[die])) begin
+    reg_read(die, RegStatus, data);
+    if (data[StatusDetOpen])
+      tb_error($sformatf("die %s: STATUS.det_open set with DET_N %0d below TRAINED_MIN %0d", die_name(die),
+                         det_n_set[die], det_tm[die]));
+  end
+
+  if (refusals) begin
+    det_refuse(die, int'(DetNMin) - 1);
+    det_refuse(die, int'(DetNMax) + 1);
+    if (det_tm[die] > longint'(DetNMin) && det_tm[die] <= longint'(DetNMax) + 1)
+      det_refuse(die, int'(det_tm[die]) - 1);
+  end
+
+  if (det_tm[die] > longint'(DetNMax)) begin
+    for (int unsigned n = int'(DetNMin); n <= int'(DetNMax); n++) det_refuse(die, n);
+    allowed = 0;
+    return;
+  end
+  low = (det_tm[die] > longint'(DetNMin)) ? int'(det_tm[die]) : int'(DetNMin);
+  det_accept(die, lowest ? low : low + $urandom % (int'(DetNMax) + 1 - low));
+  allowed = 1;
+endtask
+
+// Acceptance opens once the closure of a lowered N has passed, at most 40 cycles.
+task automatic det_open_check(input int unsigned die);
+  logic [31:0] data;
+  repeat (int'(DetNMax) - int'(DetNMin) + 20) @(posedge clk);
+  reg_read(die, RegStatus, data);
+  if (det_on[die] && !data[StatusDetOpen])
+    tb_error($sformatf("die %s: STATUS.det_open clear with DET_N %0d, TRAINED_MIN %0d and the link synced (%08h)",
+                       die_name(die), det_n_set[die], det_tm[die], data));
+endtask
+
+// REGISTER RETRAIN
+// Die A asks. Its retrain waits until every beat it accepted is due, so none of its beats may come late. Die B
+// leaves at once on the peer's message, so its beats in flight are resent late. The PHY changes only while
+// both dies send nothing, between leaving up and the pattern step.
+task automatic det_retrain(input bit redraw, input int wire_cycles);
+  longint unsigned asked;
+  longint unsigned start;
+  longint unsigned relink;
+  longint unsigned off_at;
+  u_det_ba.late_ok = 1;
+  model.warm_retrain(cycle);
+  reg_write(DieA, RegCtrl, det_ctrl(DieA, 1'b1, 1'b1));
+  asked = cycle;
+  start = cycle;
+  off_at = 0;
+  while (!(u_mon_ab.off_flit > 0 && u_mon_ba.off_flit > 0) && cycle - start < 20000) begin
+    @(posedge clk);
+    if (off_at == 0 && u_mon_ab.off_flit > 0) off_at = cycle - longint'(u_mon_ab.off_flit);
+  end
+  if (!(u_mon_ab.off_flit > 0 && u_mon_ba.off_flit > 0))
+    tb_error($sformatf("lanes still carry flits %0d cycles after a register retrain", cycle - start));
+  if (det_on[DieA] && int'(off_at) - int'(asked) - int'(det_n_set[DieA]) < det_off_margin)
+    det_off_margin = int'(off_at) - int'(asked) - int'(det_n_set[DieA]);
+  if (det_on[DieA] && off_at + 2 < asked + longint'(det_n_set[DieA]))
+    tb_error($sformatf("register retrain asked at %0d with DET_N %0d left flit mode at %0d, before every beat was due",
+                       asked, det_n_set[DieA], off_at));
+  if (redraw) det_draw_phy(wire_cycles);
+  else if (wire_cycles >= 0) det_set_wire(wire_cycles);
+  u_det_ba.late_ok = 0;
+  wait_link_up(200000, relink);
+  det_wait_synced(50000);
+  check_link_shape(width_lanes(det_width));
+endtask
+
+// TRAFFIC
+// A saturating stream from die A, a lighter deterministic stream from die B, AXI reads and writes from die B
+// whose responses share die A's flits with the stream.
+task automatic det_traffic(input int unsigned b_stream_pct, input bit coh_rsp);
+  traffic(0, 0, 100, 100, 0, 0);
+  g_die[0].u_stream_src.valid_pct = 100;
+  g_die[0].u_stream_src.enable = 1;
+  g_die[1].u_stream_src.valid_pct = b_stream_pct;
+  g_die[1].u_stream_src.enable = b_stream_pct != 0;
+  coh_source(DieA, 2, coh_rsp, 60, 50);
+  coh_source(DieB, 0, coh_rsp, 30, 0);
+  g_die[1].u_axi_mgr.issue_pct = 40;
+  axi_enable(0, 1);
+endtask
+
+task automatic det_stop();
+  axi_drain(60000);
+  drain(40000);
+endtask
+
+// CNT_LATE of each die against the late flagged beats seen on its m_axis
+task automatic det_late_check();
+  logic [31:0] data;
+  reg_read(DieB, RegCntLate, data);
+  if (data != u_det_ab.late)
+    tb_error($sformatf("die B: CNT_LATE %0d, %0d late flagged beats seen on its m_axis", data, u_det_ab.late));
+  reg_read(DieA, RegCntLate, data);
+  if (data != u_det_ba.late)
+    tb_error($sformatf("die A: CNT_LATE %0d, %0d late flagged beats seen on its m_axis", data, u_det_ba.late));
+endtask
+
+function automatic string det_figures();
+  return $sformatf("%s; %s; A>B latency %s", u_det_ab.summary(), u_det_ba.summary(), u_det_ab.histogram());
+endfunction
+
+// USE CASE ONE
+// 500 register retrains at one width, each with a new PHY draw, a new N and the refusals around the trained
+// minimum. Each retrain carries a few hundred cycles of traffic so the test stays within minutes.
+task automatic test_det_width(input width_e width);
+  bit allowed[NumDies];
+  int unsigned allowed_count;
+  int unsigned above_max;
+  longint unsigned tm_low;
+  longint unsigned tm_high;
+  int unsigned window;
+  int unsigned wire_low;
+  int unsigned wire_high;
+  det_wall_start = ag_tb_wall_seconds();
+  watchdog_limit = 3000000;
+  if (!$value$plusargs("det_window=%d", window)) window = 400;
+  det_bring_up(width, -1);
+  allowed_count = 0;
+  above_max = 0;
+  tm_low = '1;
+  tm_high = 0;
+  wire_low = wire_delay;
+  wire_high = wire_delay;
+
+  for (int r = 0; r <= DetRetrains; r++) begin
+    if (r != 0) begin
+      det_retrain(1'b1, -1);
+      if (wire_delay < wire_low) wire_low = wire_delay;
+      if (wire_delay > wire_high) wire_high = wire_delay;
+    end
+    det_program(DieA, 1'b1, 1'b0, allowed[DieA]);
+    det_program(DieB, 1'b0, 1'b0, allowed[DieB]);
+    for (int d = 0; d < NumDies; d++) begin
+      if (det_tm[d] < tm_low) tm_low = det_tm[d];
+      if (det_tm[d] > tm_high) tm_high = det_tm[d];
+    end
+    if (allowed[DieA]) allowed_count++;
+    else above_max++;
+    if (r == 0) begin
+      det_mode(DieA, 1'b1);
+      det_mode(DieB, 1'b1);
+      det_traffic(15, 1'b0);
+    end
+    repeat (window) @(posedge clk);
+  end
+
+  det_stop();
+  if (u_det_ab.checked < DetRetrains * 10)
+    tb_error($sformatf("A>B: only %0d flagged beats checked over %0d retrains", u_det_ab.checked, DetRetrains));
+  if (u_det_ab.late != 0) tb_error($sformatf("A>B: %0d flagged beats late", u_det_ab.late));
+  det_late_check();
+  health_check(0);
+  figures = $sformatf({"x%0d retrains=%0d trained_min=%0d..%0d det_allowed=%0d above_64=%0d wire=%0d..%0d ",
+                       "refusals=%0d off_margin=%0d %s %s wall=%0.1fs"},
+                      width_lanes(width), DetRetrains, tm_low, tm_high, allowed_count, above_max, wire_low,
+                      wire_high, det_refusals, det_off_margin, det_figures(), axi_figures(),
+                      ag_tb_wall_seconds() - det_wall_start);
+endtask
+
+// R3 AND R4
+// N at the trained minimum, the stream saturating and the reverse AXI and coherence response traffic sharing
+// die A's flits, over several marker intervals. Each of R beats, B responses and coherence responses must
+// move in every window.
+task automatic test_det_min(input width_e width);
+  bit allowed;
+  int unsigned markers;
+  int unsigned windows;
+  int unsigned last[3];
+  int unsigned now_count[3];
+  int unsigned least[3];
+  det_wall_start = ag_tb_wall_seconds();
+  det_bring_up(width, 2);
+  det_program(DieA, 1'b1, 1'b1, allowed);
+  if (!allowed) tb_error($sformatf("x%0d: TRAINED_MIN %0d above 64 on the shortest wire", width_lanes(width),
+                                   det_tm[DieA]));
+  det_mode(DieA, 1'b1);
+  det_open_check(DieA);
+  det_traffic(0, 1'b1);
+  markers = u_mon_ab.flit_markers;
+  windows = (6 * AmIntervalDefault) / DetProgressWindow;
+  last[0] = axi_model.r_beats[1];
+  last[1] = axi_model.writes_ok[1] + axi_model.writes_err[1];
+  last[2] = delivered(0, ChRsp);
+  for (int i = 0; i < 3; i++) least[i] = '1;
+  for (int w = 0; w < windows; w++) begin
+    repeat (DetProgressWindow) @(posedge clk);
+    now_count[0] = axi_model.r_beats[1];
+    now_count[1] = axi_model.writes_ok[1] + axi_model.writes_err[1];
+    now_count[2] = delivered(0, ChRsp);
+    for (int i = 0; i < 3; i++) begin
+      if (now_count[i] - last[i] < least[i]) least[i] = now_count[i] - last[i];
+      if (now_count[i] == last[i])
+        tb_error($sformatf("x%0d window %0d: no %s reached die B in %0d cycles beside the deterministic stream",
+                           width_lanes(width), w, i == 0 ? "AXI R beat" : (i == 1 ? "AXI B response" :
+                           "coherence response"), DetProgressWindow));
+      last[i] = now_count[i];
+    end
+  end
+  markers = u_mon_ab.flit_markers - markers;
+  if (markers < 4) tb_error($sformatf("A>B: only %0d flit-mode markers during the run", markers));
+  det_stop();
+  if (u_det_ab.checked < windows * DetProgressWindow / (2 * width_cycles(width)))
+    tb_error($sformatf("A>B: only %0d flagged beats in %0d cycles", u_det_ab.checked, windows * DetProgressWindow));
+  det_late_check();
+  health_check(1);
+  figures = $sformatf("x%0d N=trained_min=%0d markers=%0d least per %0d cycles r=%0d b=%0d coh_rsp=%0d %s %s %s wall=%0.1fs",
+                      width_lanes(width), det_n_set[DieA], markers, DetProgressWindow, least[0], least[1], least[2],
+                      det_figures(), axi_figures(), phy_figures(), ag_tb_wall_seconds() - det_wall_start);
+endtask
+
+// R7
+// N raised and lowered and the mode toggled under traffic, the share register, then a longer wire that lifts
+// the trained minimum above N.
+task automatic test_det_change();
+  bit allowed;
+  int unsigned low;
+  int unsigned flagged;
+  int unsigned steps;
+  int unsigned toggles;
+  logic [31:0] data;
+  int unsigned old_n;
+  int unsigned lifted_wire;
+  longint unsigned old_tm;
+  int unsigned wires[4] = '{40, 30, 20, 12};
+  det_wall_start = ag_tb_wall_seconds();
+  det_bring_up(WIDTH_X16, 2);
+  det_program(DieA, 1'b1, 1'b1, allowed);
+  if (!allowed) tb_error($sformatf("TRAINED_MIN %0d above 64 on the shortest wire", det_tm[DieA]));
+  low = det_n_set[DieA];
+  det_accept(DieA, int'(DetNMax));
+  det_mode(DieA, 1'b1);
+  det_traffic(30, 1'b0);
+  repeat (1000) @(posedge clk);
+
+  // 64 to the least and back
+  det_accept(DieA, low);
+  repeat (1000) @(posedge clk);
+  det_accept(DieA, int'(DetNMax));
+  repeat (1000) @(posedge clk);
+
+  // random steps, with the mode toggled between some of them
+  steps = 0;
+  toggles = 0;
+  for (int i = 0; i < 40; i++) begin
+    det_accept(DieA, low + $urandom % (int'(DetNMax) + 1 - low));
+    steps++;
+    if (i % 4 == 3) begin
+      det_mode(DieA, !det_on[DieA]);
+      toggles++;
+    end
+    repeat (50 + $urandom % 500) @(posedge clk);
+  end
+  if (!det_on[DieA]) det_mode(DieA, 1'b1);
+  det_open_check(DieA);
+
+  // STREAM_SHARE
+  det_share(DieA, 0, 1'b0);
+  det_share(DieA, 3, 1'b0);
+  det_share(DieA, 1, 1'b1);
+  repeat (2000) @(posedge clk);
+  det_share(DieA, 2, 1'b1);
+  repeat (1000) @(posedge clk);
+
+  // a longer wire lifts the trained minimum above N
+  det_accept(DieA, low);
+  old_n = det_n_set[DieA];
+  old_tm = det_tm[DieA];
+  lifted_wire = 0;
+  foreach (wires[i]) begin
+    det_retrain(1'b0, wires[i]);
+    reg_read(DieA, RegTrainedMin, data);
+    det_tm[DieA] = longint'(data);
+    reg_read(DieA, RegErrStatus, data);
+    if (data[ErrDetMin] !== (det_tm[DieA] > longint'(det_n_set[DieA])))
+      tb_error($sformatf("die A: link-up with TRAINED_MIN %0d and DET_N %0d gives ERR_STATUS.det_min %0b",
+                         det_tm[DieA], det_n_set[DieA], data[ErrDetMin]));
+    reg_write(DieA, RegErrStatus, 32'(1) << ErrDetMin);
+    if (det_tm[DieA] <= longint'(det_n_set[DieA])) begin
+      tb_error($sformatf("a %0d-cycle wire left TRAINED_MIN at %0d, not above DET_N %0d", wires[i], det_tm[DieA],
+                         det_n_set[DieA]));
+      break;
+    end
+
+    // closed until an accepted write
+    flagged = u_det_ab.accepted_flagged;
+    repeat (2000) @(posedge clk);
+    reg_read(DieA, RegStatus, data);
+    if (data[StatusDetOpen])
+      tb_error($sformatf("die A: STATUS.det_open set with DET_N %0d below TRAINED_MIN %0d", det_n_set[DieA],
+                         det_tm[DieA]));
+    if (u_det_ab.accepted_flagged != flagged)
+      tb_error($sformatf("die A: %0d beats accepted with DET_N %0d below TRAINED_MIN %0d",
+                         u_det_ab.accepted_flagged - flagged, det_n_set[DieA], det_tm[DieA]));
+    if (det_tm[DieA] <= longint'(DetNMax)) begin
+      det_accept(DieA, int'(det_tm[DieA]));
+      lifted_wire = wires[i];
+      break;
+    end
+    det_refuse(DieA, int'(DetNMax));
+  end
+  if (lifted_wire != 0) begin
+    det_open_check(DieA);
+    flagged = u_det_ab.accepted_flagged;
+    repeat (3000) @(posedge clk);
+    if (u_det_ab.accepted_flagged == flagged) tb_error("die A: no beat accepted after the new DET_N was taken");
+  end else begin
+    tb_error("no wire of 12 to 40 cycles gave a TRAINED_MIN above DET_N and within 64");
+  end
+
+  det_stop();
+  if (u_det_ab.late != 0) tb_error($sformatf("A>B: %0d flagged beats late", u_det_ab.late));
+  det_late_check();
+  health_check(0);
+  figures = $sformatf("low=%0d steps=%0d toggles=%0d lifted: wire=%0d trained_min %0d to %0d N=%0d %s wall=%0.1fs",
+                      low, steps, toggles, lifted_wire, old_tm, det_tm[DieA], det_n_set[DieA], det_figures(),
+                      ag_tb_wall_seconds() - det_wall_start);
+endtask
