@@ -76,6 +76,7 @@ endtask
 // BRING-UP
 // Die A is time master and carries the width cap. Both dies start in reliable mode.
 task automatic det_bring_up(input width_e width, input int wire_cycles);
+  logic [31:0] data;
   det_width = width;
   det_refusals = 0;
   det_off_margin = 1 << 30;
@@ -88,11 +89,20 @@ task automatic det_bring_up(input width_e width, input int wire_cycles);
   det_draw_phy(wire_cycles);
   reset_both(16);
   reg_write(DieA, RegCtrl, det_ctrl(DieA, 1'b0, 1'b0));
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegTrainedMin, data);
+    if (data != 0) tb_error($sformatf("die %s: TRAINED_MIN %0d before the first link-up", die_name(d), data));
+  end
   reg_write(DieA, RegCtrl, det_ctrl(DieA, 1'b1, 1'b0));
   poll_en = 1;
   wait_link_up(200000, linkup_cycles);
   det_wait_synced(20000);
   check_link_shape(width_lanes(width));
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegStatus, data);
+    if (data[StatusDetOpen])
+      tb_error($sformatf("die %s: STATUS.det_open set in reliable mode (%08h)", die_name(d), data));
+  end
   u_det_ab.flit_cycles = 32'(width_cycles(width));
   u_det_ba.flit_cycles = 32'(width_cycles(width));
   u_det_ab.enable = 1;
@@ -200,6 +210,8 @@ task automatic det_retrain(input bit redraw, input int wire_cycles);
   longint unsigned start;
   longint unsigned relink;
   longint unsigned off_at;
+  bit open_before;
+  open_before = det_on[DieA] && det_tm[DieA] <= longint'(det_n_set[DieA]);
   u_det_ba.late_ok = 1;
   model.warm_retrain(cycle);
   reg_write(DieA, RegCtrl, det_ctrl(DieA, 1'b1, 1'b1));
@@ -212,9 +224,9 @@ task automatic det_retrain(input bit redraw, input int wire_cycles);
   end
   if (!(u_mon_ab.off_flit > 0 && u_mon_ba.off_flit > 0))
     tb_error($sformatf("lanes still carry flits %0d cycles after a register retrain", cycle - start));
-  if (det_on[DieA] && int'(off_at) - int'(asked) - int'(det_n_set[DieA]) < det_off_margin)
+  if (open_before && int'(off_at) - int'(asked) - int'(det_n_set[DieA]) < det_off_margin)
     det_off_margin = int'(off_at) - int'(asked) - int'(det_n_set[DieA]);
-  if (det_on[DieA] && off_at + 2 < asked + longint'(det_n_set[DieA]))
+  if (open_before && off_at + 2 < asked + longint'(det_n_set[DieA]))
     tb_error($sformatf("register retrain asked at %0d with DET_N %0d left flit mode at %0d, before every beat was due",
                        asked, det_n_set[DieA], off_at));
   if (redraw) det_draw_phy(wire_cycles);
@@ -272,6 +284,8 @@ task automatic test_det_width(input width_e width);
   int unsigned window;
   int unsigned wire_low;
   int unsigned wire_high;
+  int unsigned tm_hist[int unsigned];
+  string tm_text;
   det_wall_start = ag_tb_wall_seconds();
   watchdog_limit = 3000000;
   if (!$value$plusargs("det_window=%d", window)) window = 400;
@@ -295,6 +309,8 @@ task automatic test_det_width(input width_e width);
       if (det_tm[d] < tm_low) tm_low = det_tm[d];
       if (det_tm[d] > tm_high) tm_high = det_tm[d];
     end
+    if (tm_hist.exists(int'(det_tm[DieA]))) tm_hist[int'(det_tm[DieA])]++;
+    else tm_hist[int'(det_tm[DieA])] = 1;
     if (allowed[DieA]) allowed_count++;
     else above_max++;
     if (r == 0) begin
@@ -311,10 +327,15 @@ task automatic test_det_width(input width_e width);
   if (u_det_ab.late != 0) tb_error($sformatf("A>B: %0d flagged beats late", u_det_ab.late));
   det_late_check();
   health_check(0);
+  tm_text = "";
+  foreach (tm_hist[tm]) begin
+    if (tm_text != "") tm_text = {tm_text, " "};
+    tm_text = {tm_text, $sformatf("%0d:%0d", tm, tm_hist[tm])};
+  end
   figures = $sformatf({"x%0d retrains=%0d trained_min=%0d..%0d det_allowed=%0d above_64=%0d wire=%0d..%0d ",
-                       "refusals=%0d off_margin=%0d %s %s wall=%0.1fs"},
+                       "refusals=%0d off_margin=%0d trained_min_A %s; %s %s wall=%0.1fs"},
                       width_lanes(width), DetRetrains, tm_low, tm_high, allowed_count, above_max, wire_low,
-                      wire_high, det_refusals, det_off_margin, det_figures(), axi_figures(),
+                      wire_high, det_refusals, det_off_margin, tm_text, det_figures(), axi_figures(),
                       ag_tb_wall_seconds() - det_wall_start);
 endtask
 
@@ -329,6 +350,7 @@ task automatic test_det_min(input width_e width);
   int unsigned last[3];
   int unsigned now_count[3];
   int unsigned least[3];
+  int unsigned flagged;
   det_wall_start = ag_tb_wall_seconds();
   det_bring_up(width, 2);
   det_program(DieA, 1'b1, 1'b1, allowed);
@@ -338,6 +360,7 @@ task automatic test_det_min(input width_e width);
   det_open_check(DieA);
   det_traffic(0, 1'b1);
   markers = u_mon_ab.flit_markers;
+  flagged = u_det_ab.accepted_flagged;
   windows = (6 * AmIntervalDefault) / DetProgressWindow;
   last[0] = axi_model.r_beats[1];
   last[1] = axi_model.writes_ok[1] + axi_model.writes_err[1];
@@ -358,15 +381,19 @@ task automatic test_det_min(input width_e width);
     end
   end
   markers = u_mon_ab.flit_markers - markers;
+  flagged = u_det_ab.accepted_flagged - flagged;
   if (markers < 4) tb_error($sformatf("A>B: only %0d flit-mode markers during the run", markers));
   det_stop();
   if (u_det_ab.checked < windows * DetProgressWindow / (2 * width_cycles(width)))
     tb_error($sformatf("A>B: only %0d flagged beats in %0d cycles", u_det_ab.checked, windows * DetProgressWindow));
   det_late_check();
   health_check(1);
-  figures = $sformatf("x%0d N=trained_min=%0d markers=%0d least per %0d cycles r=%0d b=%0d coh_rsp=%0d %s %s %s wall=%0.1fs",
-                      width_lanes(width), det_n_set[DieA], markers, DetProgressWindow, least[0], least[1], least[2],
-                      det_figures(), axi_figures(), phy_figures(), ag_tb_wall_seconds() - det_wall_start);
+  figures = $sformatf({"x%0d N=%0d trained_min=%0d beats_per_flit=%0.2f markers=%0d least per %0d cycles r=%0d b=%0d ",
+                       "coh_rsp=%0d %s %s %s wall=%0.1fs"},
+                      width_lanes(width), det_n_set[DieA], det_tm[DieA],
+                      real'(flagged) * real'(width_cycles(width)) / real'(windows * DetProgressWindow), markers,
+                      DetProgressWindow, least[0], least[1], least[2], det_figures(), axi_figures(), phy_figures(),
+                      ag_tb_wall_seconds() - det_wall_start);
 endtask
 
 // R7
