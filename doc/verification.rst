@@ -98,7 +98,8 @@ Port checks. Every cycle, on both dies:
   the lanes drive zero, the sideband is idle and ``irq_o`` is low;
 * stream and coherence inputs are not ready while the die's own lanes have carried no flit for more than
   eight cycles, except for the tail of a packet cut by a cold link-up;
-* ``time_o`` steps by one per cycle outside reset.
+* ``time_o`` reads zero in reset and steps by one per cycle outside it, except for the step a slave takes
+  after a sync (see Time sync tests).
 
 Debug plusargs: ``+verbose`` prints every change of link state seen by the poller, ``+apb_trace`` and
 ``+axis_trace`` print APB transfers and offered stream beats, and ``+keep_going`` lets a test run on after
@@ -475,11 +476,103 @@ sideband.
        with the new minimum and traffic is exact again
      - least N, steps, toggles, lifting wire, trained minimum before and after, latency histogram
 
+Time sync tests
+~~~~~~~~~~~~~~~
+
+The time checker (``dv/tb/ag_tb_time.sv``, instance ``u_time``) samples ``time_o`` of both dies at the same
+falling clock edge, so both values belong to one cycle. It checks in every cycle:
+
+* Counting. A die reads zero in reset and counts by one per cycle from the fourth cycle after ``rst_ni``
+  rises. Any other change is a step. A step is allowed only on the die that receives syncs, and each step
+  must be matched by its own sync flit that the other die launched at most 400 cycles before it, as decoded
+  by the wire monitor. A step on the master, or one without a sync, is an error.
+* Agreement. Once a test has seen ``STATUS.synced`` on both dies it arms the checker, and from then on the
+  slave's counter minus the master's must equal the value the test predicts, in every cycle, through
+  retrains, until a die is reset.
+* Launch stamps. In the time tests, the stamp of every ping, echo, sync and acknowledge flit must equal the
+  sending die's counter in the cycle in which the flit's first word is on ``lane_tx_o``. The checker also records where
+  the last flit-mode marker fell: right before the first word, or one flit time earlier.
+* Acceptance. On a die in deterministic mode, ``s_axis_tready_o`` must stay low from a link loss until the
+  slave's acknowledge has launched, and on the master from the launch of a sync until that acknowledge.
+  A ready seen high is judged once the acknowledge is decoded, and two cycles of slack are allowed.
+
+The specification promises equal counters when the delays of both directions are equal, so the time tests
+build a symmetric PHY: one wire delay, one skew per sending lane and one set of dead lanes for both
+directions. The tests predict zero there, which is stricter than the requirement of one cycle. With unequal
+wire delays ``d_ms`` (master to slave) and ``d_sm``, the receive stage adds the same amount ``c`` to both
+one-way delays, and ``RTT.one_way`` is half the lane round trip rounded down, so the slave lands at
+``floor((d_ms + d_sm) / 2) - d_ms`` from the master whatever ``c`` is. Each test resets the two dies 100 to
+2,100 cycles apart, so the counters differ until the first sync. The latency of flagged stream beats is
+checked by the deterministic latency checker (``ag_tb_det_check``), and the tests compare its late count
+with ``CNT_LATE`` of the receiving die. The PHY can corrupt the next control flit of one link operation, or
+the next payload flit whose slot 0 holds a given class. It reads both from logical lane 2 of the flit's
+first word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 56 22
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+     - Figures
+   * - ``time_retrain``
+     - 411
+     - use case two: 100 register retrains, each with a new wire delay of 8 to 40 cycles, new skews and 0
+       to 14 dead lanes, and the widest width drawn, so that lanes are repaired and the width falls to x8
+       and x4; counters equal in every cycle from the first sync on, width as expected after each training
+     - worst difference, trainings per width, counter difference before the first sync, longest wait for
+       synced
+   * - ``time_asym``
+     - 412
+     - seven trainings with the two wire delays 0 to 3 cycles apart, the offset after each sync as
+       predicted above
+     - delays and offsets per training
+   * - ``time_sync_crc``
+     - 413
+     - the first sync flit of the master corrupted: the slave must not step until the retry, launched 1,024
+       to 1,088 cycles after the first with the next tag, ``CNT_CRC`` of the slave is 1 and ``CNT_NAK`` 0;
+       then, with
+       both streams in deterministic mode, ``CTRL.sync`` with the acknowledge corrupted: the master stays
+       unsynced until the retry completes, the slave does not step again, ``CNT_CRC`` of the master is 1,
+       every flagged beat on time
+     - retry distance, unsynced cycles, beats on time
+   * - ``time_marker``
+     - 414
+     - R5: ``AM_INTERVAL`` of 1, one flit time plus 1, two flit times plus 1 or random up to three flit
+       times, at x16 or x8, changed while the lanes are off in six register retrains, with four
+       ``CTRL.sync`` per round and both streams in deterministic mode; at least one ping, echo, sync and
+       acknowledge flit with a marker right before it and one sync and acknowledge with a marker one flit
+       before, every stamp exact, counters equal, every flagged beat on time
+     - flits per marker position, intervals used
+   * - ``time_die_reset``
+     - 415
+     - R6: the slave and then the master reset with both streams in deterministic mode; acceptance closed
+       until the acknowledge after each cold link-up, no beat early or late, at least 200 beats on time
+       after each link-up, ``CNT_LATE`` zero
+     - the slave's steps, cycles with acceptance closed
+   * - ``time_lost_beat``
+     - 416
+     - R6: at the lowest ``DET_N`` of die A, one payload flit with stream beats lost and resent by replay,
+       then one lost with a CRC threshold of one on die B, so that die B retrains; every beat once and in
+       order, none early, at least one late, ``CNT_LATE`` equal to the late beats
+     - late beats per event, replays, retrains
+   * - ``time_ctrl_sync``
+     - 417
+     - ten ``CTRL.sync`` writes on the master with both streams in deterministic mode: synced falls and
+       rises again, one sync flit each, the slave never steps, every flagged beat on time; the same write on
+       the slave sends nothing and leaves it synced
+     - longest time from the write to synced again
+
+Flit-mode markers go out only before the first word of a flit, so a marker cannot fall inside a control
+flit. The R5 test places it right before the flit and one flit before it, both inside the span between
+stamping and launch.
+
 Limits
 ~~~~~~
 
-* Bit errors on used lanes, replay, deterministic latency and time sync are not tested yet.
-  ``time_o`` is checked to count cycles, which will need the sync step once time sync exists.
+* The time tests make the two directions differ only in wire delay. Unequal skews change the one-way delays
+  by an amount that the testbench cannot predict to the cycle, so they are not tested.
 * The monitor decodes the sending side only, so it sees no skew. Receive-side effects are seen through the
   model and the status registers.
 * At a warm retrain the model cannot tell queued transfers, which must not be lost, from those in flight, so

@@ -430,6 +430,9 @@ class ag_tb_tests;
   // deterministic latency
   `include "tests/ag_tb_test_det.svh"
 
+  // time sync
+  `include "tests/ag_tb_test_time.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -529,6 +532,15 @@ class ag_tb_tests;
       "det_min_x8":      test_det_min(WIDTH_X8);
       "det_min_x4":      test_det_min(WIDTH_X4);
       "det_change":      test_det_change();
+
+      // time sync
+      "time_retrain":    test_time_retrain(100);
+      "time_asym":       test_time_asym(6);
+      "time_sync_crc":   test_time_sync_crc();
+      "time_marker":     test_time_marker(6);
+      "time_die_reset":  test_time_die_reset();
+      "time_lost_beat":  test_time_lost_beat();
+      "time_ctrl_sync":  test_time_ctrl_sync(10);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -110,8 +110,8 @@ module ag_tb_time
   endfunction
 
   // CONTROL FLITS ON THE WIRE
-  // Read from the wire monitors at the falling edge, after they have decoded a whole flit. The monitor's
-  // cycle count equals ours, so flit_start indexes the time history of the sending die.
+  // Read from the wire monitors at the falling edge, after they have decoded a whole flit. The history is
+  // kept on the monitor's cycle count, so flit_start indexes it directly.
   function automatic void control_flit(input int unsigned die, input logic [FlitW-1:0] flit,
                                        input longint unsigned start, input int unsigned since_marker,
                                        input longint unsigned mon_now, input int unsigned width);
@@ -270,8 +270,10 @@ module ag_tb_time
   int unsigned mon_ctrl[NumDies];
   initial for (int d = 0; d < NumDies; d++) mon_ctrl[d] = 0;
 
+  // The cycle count is taken from the monitor, which counts rising edges. A count of falling edges would be
+  // one ahead, because the clock starts with a falling edge at time zero.
   always @(negedge clk_i) begin
-    now++;
+    now = ag_tb_top.u_mon_ab.now;
     for (int d = 0; d < NumDies; d++) begin
       count_check(d);
       step_match(d);

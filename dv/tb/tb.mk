@@ -70,6 +70,10 @@ TB_TESTS += det_x16:401 det_x8:402 det_x4:403
 TB_TESTS += det_min_x16:411 det_min_x8:412 det_min_x4:413
 TB_TESTS += det_change:421
 
+# time sync
+TB_TESTS += time_retrain:411 time_asym:412 time_sync_crc:413 time_marker:414
+TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
