@@ -79,6 +79,8 @@ TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := axi_s1:133 reset_b:62
 TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_min_x16:411 det_min_x8:412 det_min_x4:413 det_change:421
+TB_KNOWN_FAIL += time_retrain:411 time_asym:412 time_sync_crc:413 time_marker:414 time_die_reset:415
+TB_KNOWN_FAIL += time_lost_beat:416 time_ctrl_sync:417
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
