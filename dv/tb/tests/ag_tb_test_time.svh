@@ -2,7 +2,6 @@
 localparam int unsigned TimeCtrlDet = 4;
 localparam int unsigned TimeCtrlMaster = 5;
 localparam int unsigned TimeCtrlSync = 6;
-localparam int unsigned StatusSynced = 12;
 localparam int unsigned OpPing = 1;
 localparam int unsigned OpEcho = 2;
 localparam int unsigned OpSync = 3;
@@ -105,7 +104,7 @@ function automatic bit synced_seen(input int unsigned die);
   return link_up(die) && status_value[die][StatusSynced];
 endfunction
 
-task automatic wait_synced(input longint unsigned limit);
+task automatic wait_both_synced(input longint unsigned limit);
   longint unsigned start;
   start = cycle;
   for (int d = 0; d < NumDies; d++) status_fresh[d] = 0;
@@ -119,7 +118,7 @@ endtask
 task automatic time_link_up(input longint unsigned limit);
   longint unsigned took;
   wait_link_up(limit, took);
-  wait_synced(20000);
+  wait_both_synced(20000);
   time_ups++;
 endtask
 
@@ -378,7 +377,7 @@ task automatic test_time_sync_crc();
   time_end(0);
   figures = $sformatf("master=%s N A=%0d B=%0d offset_at_start=%0d retry_after=%0d unsynced=%0d %s A>B %s B>A %s %s",
                       die_name(master), n[DieA], n[DieB], offset_at_start, retry_at - first_at, unsynced,
-                      u_time.summary(), u_det_ab.figures(), u_det_ba.figures(), time_phy_figures());
+                      u_time.summary(), u_det_ab.summary(), u_det_ba.summary(), time_phy_figures());
 endtask
 
 // R5. Marker intervals of one to three flit times put flit-mode markers right before, and one flit before,
@@ -409,7 +408,7 @@ task automatic test_time_marker(input int unsigned rounds);
     for (int s = 0; s < 4; s++) begin
       reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
       repeat (300 + $urandom % 200) @(posedge clk);
-      wait_synced(20000);
+      wait_both_synced(20000);
     end
 
     // a register retrain drains the stream, and the interval is changed while the lanes are off
@@ -440,7 +439,7 @@ task automatic test_time_marker(input int unsigned rounds);
     tb_error("no sync or no acknowledge flit with a marker one flit before it");
   time_end(0);
   figures = $sformatf("master=%s N A=%0d B=%0d intervals=%s %s %s A>B %s B>A %s", die_name(master), n[DieA], n[DieB],
-                      intervals, marker_figures(), u_time.summary(), u_det_ab.figures(), u_det_ba.figures());
+                      intervals, marker_figures(), u_time.summary(), u_det_ab.summary(), u_det_ba.summary());
 endtask
 
 // R6. The slave and then the master are reset while both streams run in deterministic mode. After each
@@ -488,7 +487,7 @@ task automatic test_time_die_reset();
   time_end(0);
   figures = $sformatf("master=%s slave_steps=%s N A=%0d B=%0d gate_cycles A=%0d B=%0d %s A>B %s B>A %s %s",
                       die_name(master), steps_seen, n[DieA], n[DieB], u_time.gate_cycles[0], u_time.gate_cycles[1],
-                      u_time.summary(), u_det_ab.figures(), u_det_ba.figures(), traffic_figures());
+                      u_time.summary(), u_det_ab.summary(), u_det_ba.summary(), traffic_figures());
 endtask
 
 // R6. A lost payload flit that carries flagged beats, first repaired by replay and then by a retrain that
@@ -548,7 +547,7 @@ task automatic test_time_lost_beat();
   time_end(0);
   figures = $sformatf("N A=%0d B=%0d late after replay=%0d after retrain=%0d replays=%0d retrains=%0d %s A>B %s B>A %s %s",
                       n[DieA], n[DieB], late_replay, u_det_ab.late - late_replay, replays, retrains, u_time.summary(),
-                      u_det_ab.figures(), u_det_ba.figures(), traffic_figures());
+                      u_det_ab.summary(), u_det_ba.summary(), traffic_figures());
 endtask
 
 // CTRL.sync on the master while both streams run: synced falls and rises again, the counters do not move
@@ -606,6 +605,6 @@ task automatic test_time_ctrl_sync(input int unsigned syncs);
   det_result_check(200, 1'b0);
   time_end(1);
   figures = $sformatf("master=%s syncs=%0d synced_again_max=%0d N A=%0d B=%0d %s A>B %s B>A %s %s", die_name(master),
-                      syncs, down_worst, n[DieA], n[DieB], u_time.summary(), u_det_ab.figures(), u_det_ba.figures(),
+                      syncs, down_worst, n[DieA], n[DieB], u_time.summary(), u_det_ab.summary(), u_det_ba.summary(),
                       time_phy_figures());
 endtask
