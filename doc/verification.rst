@@ -490,8 +490,8 @@ falling clock edge, so both values belong to one cycle. It checks in every cycle
   slave's counter minus the master's must equal the value the test predicts, in every cycle, through
   retrains, until a die is reset.
 * Launch stamps. In the time tests, the stamp of every ping, echo, sync and acknowledge flit must equal the
-  sending die's counter in the cycle in which the flit's first word is on ``lane_tx_o``. The checker also records where
-  the last flit-mode marker fell: right before the first word, or one flit time earlier.
+  sending die's counter in the cycle in which the flit's first word is on ``lane_tx_o``. The checker also
+  records where the last flit-mode marker fell: right before the first word, or one flit time earlier.
 * Acceptance. On a die in deterministic mode, ``s_axis_tready_o`` must stay low from a link loss until the
   slave's acknowledge has launched, and on the master from the launch of a sync until that acknowledge.
   A ready seen high is judged once the acknowledge is decoded, and two cycles of slack are allowed.
