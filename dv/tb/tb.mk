@@ -71,6 +71,7 @@ TB_TESTS += det_min_x16:411 det_min_x8:412 det_min_x4:413
 TB_TESTS += det_change:421
 
 # time sync
+TB_TESTS += time_sync:401
 TB_TESTS += time_retrain:411 time_asym:412 time_sync_crc:413 time_marker:414
 TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
 
