@@ -7,11 +7,15 @@ rtl/ag_msg_fifo.sv
 rtl/ag_axi_track.sv
 rtl/ag_axi_sub.sv
 rtl/ag_axi_mgr.sv
+rtl/ag_time_release.sv
 rtl/ag_stream.sv
 rtl/ag_coh_class.sv
 rtl/ag_proto.sv
 rtl/ag_sideband.sv
 rtl/ag_regs.sv
+rtl/ag_time_count.sv
+rtl/ag_time_sync.sv
+rtl/ag_time.sv
 rtl/ag_scrambler.sv
 rtl/ag_lane_tx.sv
 rtl/ag_lane_rx.sv

@@ -181,135 +181,135 @@ module ag_top
       .rst_no(rst_n)
   );
 
-  // CYCLE COUNTER
-  // The carry into the upper half is registered one count early, so the 64-bit increment is
-  // two 32-bit stages and the value stays exact every cycle.
-  logic [31:0] time_lo_q;
-  logic [31:0] time_hi_q;
-  logic        time_carry_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      time_lo_q    <= '0;
-      time_hi_q    <= '0;
-      time_carry_q <= 1'b0;
-    end else begin
-      time_lo_q    <= time_lo_q + 1'b1;
-      time_hi_q    <= time_hi_q + 32'(time_carry_q);
-      time_carry_q <= time_lo_q == 32'hFFFF_FFFE;
-    end
-  end
-
-  assign time_o = {time_hi_q, time_lo_q};
-
   // REGISTERS TO UNITS
-  train_cfg_t                                      cfg;
-  credit_adv_t                                     local_adv;
-  logic             [NumClasses-1:0][         3:0] weight;
-  logic                                            axi_en;
-  logic                                            stream_en;
-  logic                                            coh_en;
+  train_cfg_t                                       cfg;
+  credit_adv_t                                      local_adv;
+  logic             [ NumClasses-1:0][         3:0] weight;
+  logic                                             axi_en;
+  logic                                             stream_en;
+  logic                                             coh_en;
+
+  // TIME AND DETERMINISTIC LATENCY
+  det_cfg_t                                         det_cfg;
+  logic                                             det_write;
+  logic                                             det_open_next;
+  det_status_t                                      det_status;
+  train_cfg_t                                       train_cfg;
+  logic                                             time_retrain_req;
+  logic             [            7:0]               tx_drain;
+  logic             [TrainedMinW-1:0]               trained_min;
+  logic                                             det_late;
+  logic                                             train_ctrl_valid;
+  ctrl_msg_t                                        train_ctrl;
+  logic                                             train_ctrl_ready;
+  logic                                             ctrl_tx_launch;
 
   // TRAINING
-  train_status_t                                   train_status;
-  logic                                            train_sb_tx_valid;
-  sb_msg_t                                         train_sb_tx;
-  logic                                            train_sb_tx_ready;
-  logic                                            train_sb_rx_valid;
-  sb_msg_t                                         train_sb_rx;
-  lane_mode_e                                      lane_mode;
-  width_e                                          width;
-  lane_map_t                                       tx_map;
-  lane_map_t                                       rx_map;
-  logic                                            rx_reverse;
-  logic                                            pattern_clear;
-  logic             [  NumLanes-1:0]               rx_pattern_good;
-  logic             [  NumLanes-1:0][LaneIdxW-1:0] rx_pattern_lane;
-  logic                                            rx_locked;
-  logic                                            rx_flit_mode;
-  logic             [  NumLanes-1:0]               rx_marker_err;
-  logic                                            flit_en;
-  logic                                            up_flag;
-  logic                                            link_up;
-  logic                                            cold_start;
-  credit_adv_t                                     peer_adv;
-  logic                                            ctrl_tx_valid;
-  ctrl_msg_t                                       ctrl_tx;
-  logic                                            ctrl_tx_ready;
-  logic                                            ctrl_rx_valid;
-  ctrl_msg_t                                       ctrl_rx;
-  logic             [    StampW-1:0]               ctrl_rx_stamp;
+  train_status_t                                    train_status;
+  logic                                             train_sb_tx_valid;
+  sb_msg_t                                          train_sb_tx;
+  logic                                             train_sb_tx_ready;
+  logic                                             train_sb_rx_valid;
+  sb_msg_t                                          train_sb_rx;
+  lane_mode_e                                       lane_mode;
+  width_e                                           width;
+  lane_map_t                                        tx_map;
+  lane_map_t                                        rx_map;
+  logic                                             rx_reverse;
+  logic                                             pattern_clear;
+  logic             [   NumLanes-1:0]               rx_pattern_good;
+  logic             [   NumLanes-1:0][LaneIdxW-1:0] rx_pattern_lane;
+  logic                                             rx_locked;
+  logic                                             rx_flit_mode;
+  logic             [   NumLanes-1:0]               rx_marker_err;
+  logic                                             flit_en;
+  logic                                             up_flag;
+  logic                                             link_up;
+  logic                                             cold_start;
+  credit_adv_t                                      peer_adv;
+  logic                                             ctrl_tx_valid;
+  ctrl_msg_t                                        ctrl_tx;
+  logic                                             ctrl_tx_ready;
+  logic                                             ctrl_rx_valid;
+  ctrl_msg_t                                        ctrl_rx;
+  logic             [     StampW-1:0]               ctrl_rx_stamp;
 
   // FLIT AND LANES
-  logic             [     BeatW-1:0]               tx_beat;
-  logic                                            tx_beat_valid;
-  logic                                            tx_beat_sof;
-  logic                                            tx_beat_ready;
-  logic                                            tx_marker_notice;
-  logic                                            tx_flit_launch;
-  logic                                            tx_nak_hold;
-  logic             [     BeatW-1:0]               rx_beat;
-  logic                                            rx_beat_valid;
-  logic                                            rx_beat_sof;
-  logic                                            rx_flit_arrive;
-  logic                                            rx_crc_err;
-  logic                                            rx_up_flag;
-  logic             [      SeqW-1:0]               rx_expected_seq;
+  logic             [      BeatW-1:0]               tx_beat;
+  logic                                             tx_beat_valid;
+  logic                                             tx_beat_sof;
+  logic                                             tx_beat_ready;
+  logic                                             tx_marker_notice;
+  logic                                             tx_flit_launch;
+  logic                                             tx_nak_hold;
+  logic             [      BeatW-1:0]               rx_beat;
+  logic                                             rx_beat_valid;
+  logic                                             rx_beat_sof;
+  logic                                             rx_flit_arrive;
+  logic                                             rx_crc_err;
+  logic                                             rx_up_flag;
+  logic             [       SeqW-1:0]               rx_expected_seq;
 
-  logic                                            tx_nak_sent;
-  logic                                            rx_nak_valid;
-  logic             [      SeqW-1:0]               rx_nak_seq;
-  logic             [      SeqW-1:0]               peer_expected_seq;
+  logic                                             tx_nak_sent;
+  logic                                             rx_nak_valid;
+  logic             [       SeqW-1:0]               rx_nak_seq;
+  logic             [       SeqW-1:0]               peer_expected_seq;
 
   // REPLAY
-  logic                                            tx_nak_req;
-  logic                                            tx_nak_cancel;
-  logic             [      SeqW-1:0]               tx_nak_seq;
-  logic             [          15:0]               replay_timeout;
-  logic             [           7:0]               replay_limit;
-  logic             [          15:0]               nak_timer;
-  logic                                            replay_retrain;
-  logic                                            replay_cnt_nak;
-  logic                                            replay_cnt_replay;
-  logic                                            replay_cnt_timeout;
-  logic             [           2:0]               replay_drop_stream;
-  logic             [           4:0]               replay_drop_coh;
+  logic                                             tx_nak_req;
+  logic                                             tx_nak_cancel;
+  logic             [       SeqW-1:0]               tx_nak_seq;
+  logic             [           15:0]               replay_timeout;
+  logic             [            7:0]               replay_limit;
+  logic             [           15:0]               nak_timer;
+  logic                                             replay_retrain;
+  logic                                             replay_cnt_nak;
+  logic                                             replay_cnt_replay;
+  logic                                             replay_cnt_timeout;
+  logic             [            2:0]               replay_drop_stream;
+  logic             [            4:0]               replay_drop_coh;
 
   // ARBITER
-  logic                                            pick_valid;
-  logic                                            pick_held;
-  msg_t                                            pick_msg;
-  logic                                            pick_ready;
-  logic             [           3:0]               pack_slots_free;
-  logic                                            hdr_credit_valid;
-  logic             [    ClassW-1:0]               hdr_credit_class;
-  logic             [   CreditW-1:0]               hdr_credit_count;
-  logic                                            hdr_credit_take;
-  logic                                            rx_msg_valid;
-  msg_t                                            rx_msg;
-  logic                                            rx_credit_valid;
-  logic             [    ClassW-1:0]               rx_credit_class;
-  logic             [   CreditW-1:0]               rx_credit_count;
-  logic                                            rx_link_valid;
-  link_credit_msg_t                                rx_link;
-  logic             [     RxBufAw:0]               rxbuf_used;
-  logic             [     RxBufAw:0]               rxbuf_data_used;
-  logic                                            rxbuf_overflow;
+  logic                                             pick_valid;
+  logic                                             pick_held;
+  msg_t                                             pick_msg;
+  logic                                             pick_ready;
+  logic             [            3:0]               pack_slots_free;
+  logic                                             hdr_credit_valid;
+  logic             [     ClassW-1:0]               hdr_credit_class;
+  logic             [    CreditW-1:0]               hdr_credit_count;
+  logic                                             hdr_credit_take;
+  logic                                             rx_msg_valid;
+  msg_t                                             rx_msg;
+  logic                                             rx_credit_valid;
+  logic             [     ClassW-1:0]               rx_credit_class;
+  logic             [    CreditW-1:0]               rx_credit_count;
+  logic                                             rx_link_valid;
+  link_credit_msg_t                                 rx_link;
+  logic             [      RxBufAw:0]               rxbuf_used;
+  logic             [      RxBufAw:0]               rxbuf_data_used;
+  logic                                             rxbuf_overflow;
 
   // PROTOCOL LAYER
-  logic             [NumClasses-1:0]               class_tx_valid;
-  msg_t             [NumClasses-1:0]               class_tx_msg;
-  logic             [NumClasses-1:0]               class_tx_ready;
-  logic             [NumClasses-1:0]               class_rx_ready;
-  logic                                            class_rx_valid;
-  msg_t                                            class_rx_msg;
-  logic             [           2:0]               stream_drop;
-  logic                                            stream_abort;
-  logic             [           3:0]               coh_lost;
-  logic                                            axi_down;
-  logic             [           1:0]               axi_slverr;
-  logic                                            axi_wfill;
-  logic             [           3:0]               axi_resp_drop;
+  logic             [ NumClasses-1:0]               class_tx_valid;
+  msg_t             [ NumClasses-1:0]               class_tx_msg;
+  logic             [ NumClasses-1:0]               class_tx_ready;
+  logic             [ NumClasses-1:0]               class_rx_ready;
+  logic                                             class_rx_valid;
+  msg_t                                             class_rx_msg;
+  logic             [            2:0]               stream_drop;
+  logic                                             stream_abort;
+  logic             [ NumClasses-1:0]               class_rx_first;
+  logic                                             rx_stream_held;
+  // verilator lint_off UNUSEDSIGNAL
+  stream_msg_t                                      rx_msg_stream;  // class and flag only
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                             rx_det_write;
+  logic             [            3:0]               coh_lost;
+  logic                                             axi_down;
+  logic             [            1:0]               axi_slverr;
+  logic                                             axi_wfill;
+  logic             [            3:0]               axi_resp_drop;
 
   // UNITS
   ag_regs u_regs (
@@ -365,14 +365,57 @@ module ag_top
       .axi_slverr_i        (axi_slverr),
       .axi_wfill_i         (axi_wfill),
       .axi_resp_drop_i     (axi_resp_drop),
-      .time_i              (time_o)
+      .time_i              (time_o),
+      .det_cfg_o           (det_cfg),
+      .det_write_o         (det_write),
+      .det_status_i        (det_status),
+      .trained_min_i       (trained_min),
+      .det_late_i          (det_late)
+  );
+
+  // Provisional bound sources until ag_det_bound is instantiated: no trained minimum and the longest
+  // drain wait before a control flit.
+  assign trained_min = '0;
+  assign tx_drain    = '1;
+
+  always_comb begin
+    train_cfg             = cfg;
+    train_cfg.retrain_req = time_retrain_req;
+  end
+
+  ag_time u_time (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .det_cfg_i         (det_cfg),
+      .retrain_req_i     (cfg.retrain_req),
+      .det_write_i       (det_write),
+      .tx_drain_i        (tx_drain),
+      .trained_min_i     (trained_min),
+      .state_i           (train_status.state),
+      .up_i              (train_status.up),
+      .flit_en_i         (flit_en),
+      .one_way_i         (train_status.one_way),
+      .train_ctrl_valid_i(train_ctrl_valid),
+      .train_ctrl_i      (train_ctrl),
+      .train_ctrl_ready_o(train_ctrl_ready),
+      .ctrl_tx_valid_o   (ctrl_tx_valid),
+      .ctrl_tx_o         (ctrl_tx),
+      .ctrl_tx_ready_i   (ctrl_tx_ready),
+      .ctrl_tx_launch_i  (ctrl_tx_launch),
+      .ctrl_rx_valid_i   (ctrl_rx_valid),
+      .ctrl_rx_i         (ctrl_rx),
+      .ctrl_rx_stamp_i   (ctrl_rx_stamp),
+      .time_o            (time_o),
+      .status_o          (det_status),
+      .det_open_next_o   (det_open_next),
+      .retrain_req_o     (time_retrain_req)
   );
 
   ag_train u_train (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
       .time_i             (time_o),
-      .cfg_i              (cfg),
+      .cfg_i              (train_cfg),
       .local_adv_i        (local_adv),
       .status_o           (train_status),
       .sb_tx_valid_o      (train_sb_tx_valid),
@@ -396,9 +439,9 @@ module ag_top
       .link_up_o          (link_up),
       .cold_start_o       (cold_start),
       .peer_adv_o         (peer_adv),
-      .ctrl_tx_valid_o    (ctrl_tx_valid),
-      .ctrl_tx_o          (ctrl_tx),
-      .ctrl_tx_ready_i    (ctrl_tx_ready),
+      .ctrl_tx_valid_o    (train_ctrl_valid),
+      .ctrl_tx_o          (train_ctrl),
+      .ctrl_tx_ready_i    (train_ctrl_ready),
       .ctrl_rx_valid_i    (ctrl_rx_valid),
       .ctrl_rx_i          (ctrl_rx),
       .ctrl_rx_stamp_i    (ctrl_rx_stamp),
@@ -472,6 +515,7 @@ module ag_top
       .ctrl_tx_valid_i    (ctrl_tx_valid),
       .ctrl_tx_i          (ctrl_tx),
       .ctrl_tx_ready_o    (ctrl_tx_ready),
+      .ctrl_tx_launch_o   (ctrl_tx_launch),
       .ctrl_rx_valid_o    (ctrl_rx_valid),
       .ctrl_rx_o          (ctrl_rx),
       .ctrl_rx_stamp_o    (ctrl_rx_stamp),
@@ -538,13 +582,18 @@ module ag_top
       .rx_link_valid_i   (rx_link_valid),
       .rx_link_i         (rx_link),
       .rx_class_ready_i  (class_rx_ready),
-      .rx_class_first_i  ('0),                // no deterministic release yet
+      .rx_class_first_i  (class_rx_first),
+      .rx_stream_held_o  (rx_stream_held),
       .rx_valid_o        (class_rx_valid),
       .rx_msg_o          (class_rx_msg),
       .rxbuf_used_o      (rxbuf_used),
       .rxbuf_data_used_o (rxbuf_data_used),
       .rxbuf_overflow_o  (rxbuf_overflow)
   );
+
+  // A flagged stream message is read ahead from the cycle after its write.
+  assign rx_msg_stream = stream_msg_t'(rx_msg);
+  assign rx_det_write  = rx_msg_valid && rx_msg_stream.head.cls == CLS_STREAM && rx_msg_stream.det;
 
   ag_proto u_proto (
       .clk_i                (clk_i),
@@ -573,8 +622,12 @@ module ag_top
       .tx_msg_o             (class_tx_msg),
       .tx_ready_i           (class_tx_ready),
       .rx_class_ready_o     (class_rx_ready),
+      .rx_class_first_o     (class_rx_first),
+      .rx_stream_held_i     (rx_stream_held),
+      .rx_det_write_i       (rx_det_write),
       .rx_valid_i           (class_rx_valid),
       .rx_msg_i             (class_rx_msg),
+      .time_i               (time_o[31:0]),
       .axi_en_i             (axi_en),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
@@ -686,6 +739,7 @@ module ag_top
       .coh_rsp_rx_data_o    (coh_rsp_rx_data_o),
       .stream_drop_o        (stream_drop),
       .stream_abort_o       (stream_abort),
+      .stream_late_o        (det_late),
       .coh_lost_o           (coh_lost),
       .axi_down_o           (axi_down),
       .axi_slverr_o         (axi_slverr),
@@ -694,7 +748,8 @@ module ag_top
   );
 
   // ASSERTIONS
-  `AG_ASSERT(TimeCounts, $past(rst_n) |-> time_o == $past(time_o) + 1'b1, clk_i, rst_n)
+  // det_open_next feeds the stream sender's ready once that lands
+  `AG_COVER(DetOpenNext, det_open_next, clk_i, rst_n)
   `AG_ASSERT_KNOWN(SbValidKnown, sb_tx_valid_o, clk_i, rst_n)
   `AG_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid_o, clk_i, rst_n)
 

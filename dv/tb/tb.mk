@@ -69,6 +69,9 @@ TB_TESTS += det_x16:401 det_x8:402 det_x4:403
 TB_TESTS += det_min_x16:411 det_min_x8:412 det_min_x4:413
 TB_TESTS += det_change:421
 
+# time sync
+TB_TESTS += time_sync:401
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
