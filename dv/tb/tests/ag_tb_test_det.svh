@@ -286,6 +286,7 @@ task automatic test_det_width(input width_e width);
   int unsigned wire_high;
   int unsigned tm_hist[int unsigned];
   string tm_text;
+  int unsigned odd_rtt;
   det_wall_start = ag_tb_wall_seconds();
   watchdog_limit = 3000000;
   if (!$value$plusargs("det_window=%d", window)) window = 400;
@@ -296,6 +297,7 @@ task automatic test_det_width(input width_e width);
   tm_high = 0;
   wire_low = wire_delay;
   wire_high = wire_delay;
+  odd_rtt = 0;
 
   for (int r = 0; r <= DetRetrains; r++) begin
     if (r != 0) begin
@@ -303,8 +305,13 @@ task automatic test_det_width(input width_e width);
       if (wire_delay < wire_low) wire_low = wire_delay;
       if (wire_delay > wire_high) wire_high = wire_delay;
     end
+    // an odd lane round trip means the two directions differ, which leaves the counters a cycle apart
+    if ((int'(rtt[0][15:0]) - 2 * (int'(width_cycles(width)) + 2)) % 2 != 0) odd_rtt++;
     det_program(DieA, 1'b1, 1'b0, allowed[DieA]);
     det_program(DieB, 1'b0, 1'b0, allowed[DieB]);
+    if (verbose)
+      $display("cycle %0d: retrain %0d %s trained_min A=%0d B=%0d N A=%0d B=%0d", cycle, r, phy_figures(), det_tm[DieA],
+               det_tm[DieB], det_n_set[DieA], det_n_set[DieB]);
     for (int d = 0; d < NumDies; d++) begin
       if (det_tm[d] < tm_low) tm_low = det_tm[d];
       if (det_tm[d] > tm_high) tm_high = det_tm[d];
@@ -333,9 +340,9 @@ task automatic test_det_width(input width_e width);
     tm_text = {tm_text, $sformatf("%0d:%0d", tm, tm_hist[tm])};
   end
   figures = $sformatf({"x%0d retrains=%0d trained_min=%0d..%0d det_allowed=%0d above_64=%0d wire=%0d..%0d ",
-                       "refusals=%0d off_margin=%0d trained_min_A %s; %s %s wall=%0.1fs"},
+                       "odd_rtt=%0d refusals=%0d off_margin=%0d trained_min_A %s; %s %s wall=%0.1fs"},
                       width_lanes(width), DetRetrains, tm_low, tm_high, allowed_count, above_max, wire_low,
-                      wire_high, det_refusals, det_off_margin, tm_text, det_figures(), axi_figures(),
+                      wire_high, odd_rtt, det_refusals, det_off_margin, tm_text, det_figures(), axi_figures(),
                       ag_tb_wall_seconds() - det_wall_start);
 endtask
 
@@ -499,7 +506,7 @@ task automatic test_det_change();
   if (u_det_ab.late != 0) tb_error($sformatf("A>B: %0d flagged beats late", u_det_ab.late));
   det_late_check();
   health_check(0);
-  figures = $sformatf("low=%0d steps=%0d toggles=%0d lifted: wire=%0d trained_min %0d to %0d N=%0d %s wall=%0.1fs",
+  figures = $sformatf("low=%0d steps=%0d toggles=%0d lifted: wire=%0d trained_min %0d to %0d N=%0d %s %s wall=%0.1fs",
                       low, steps, toggles, lifted_wire, old_tm, det_tm[DieA], det_n_set[DieA], det_figures(),
-                      ag_tb_wall_seconds() - det_wall_start);
+                      phy_figures(), ag_tb_wall_seconds() - det_wall_start);
 endtask
