@@ -434,6 +434,9 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_time.svh"
   `include "tests/ag_tb_test_time_unit.svh"
 
+  // deterministic sending side
+  `include "tests/ag_tb_test_det_send.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -543,6 +546,12 @@ class ag_tb_tests;
       "time_die_reset":  test_time_die_reset();
       "time_lost_beat":  test_time_lost_beat();
       "time_ctrl_sync":  test_time_ctrl_sync(10);
+
+      // deterministic sending side
+      "det_send_x16":    test_det_send(WIDTH_X16, 28, 2);
+      "det_send_x8":     test_det_send(WIDTH_X8, 20, 2);
+      "det_send_x4":     test_det_send(WIDTH_X4, 1, 2);
+      "det_send_share1": test_det_send(WIDTH_X16, 10, 1);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -75,6 +75,9 @@ TB_TESTS += time_sync:401
 TB_TESTS += time_retrain:411 time_asym:412 time_sync_crc:413 time_marker:414
 TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
 
+# deterministic sending side
+TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
+
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
