@@ -502,8 +502,9 @@ falling clock edge, so both values belong to one cycle. It checks in every cycle
 * Launch stamps. In the time tests, the stamp of every ping, echo, sync and acknowledge flit must equal the
   sending die's counter in the cycle in which the flit's first word is on ``lane_tx_o``. The checker also
   records where the last flit-mode marker fell: right before the first word, or one flit time earlier.
-* Acceptance. On a die in deterministic mode, ``s_axis_tready_o`` must stay low from a link loss until the
-  slave's acknowledge has launched, and on the master from the launch of a sync until that acknowledge.
+* Acceptance. On a die in deterministic mode, ``s_axis_tready_o`` must stay low from the time the die's own
+  lanes stop carrying flits until the slave's acknowledge has launched, and on the master from the launch of
+  a sync until that acknowledge. A die whose peer has already left may still accept while it is up.
   A ready seen high is judged once the acknowledge is decoded, and two cycles of slack are allowed.
 
 The specification promises equal counters when the delays of both directions are equal, so the time tests
@@ -553,7 +554,8 @@ first word.
        times, at x16 or x8, changed while the lanes are off in six register retrains, with four
        ``CTRL.sync`` per round and both streams in deterministic mode; at least one ping, echo, sync and
        acknowledge flit with a marker right before it and one sync and acknowledge with a marker one flit
-       before, every stamp exact, counters equal, every flagged beat on time
+       before, every stamp exact, counters equal, every flagged beat of the master on time and none of the
+       slave's early (its beats in flight at the master's retrain may come late)
      - flits per marker position, intervals used
    * - ``time_die_reset``
      - 415

@@ -49,7 +49,7 @@ module ag_tb_time
   longint unsigned sync_launch[NumDies][$];   // first words of syncs from a die not yet matched by a step
   longint unsigned step_pending[NumDies][$];  // steps waiting for their sync to be decoded
   longint unsigned gate_pending[NumDies][$];  // cycles of ready high while acceptance had to be closed
-  bit link_gap;                               // a die left flit mode and the sync after it is not acknowledged
+  bit link_gap[NumDies];                      // the die left flit mode and the sync after it is not acknowledged
   bit master_gap;                             // the master launched a sync whose acknowledge is not yet seen
 
   initial begin
@@ -63,9 +63,9 @@ module ag_tb_time
     stamps_checked = 0;
     gate_errors = 0;
     now = 0;
-    link_gap = 1;
     master_gap = 0;
     for (int d = 0; d < NumDies; d++) begin
+      link_gap[d] = 1;
       gate_check[d] = 0;
       steps[d] = 0;
       last_step[d] = 0;
@@ -156,7 +156,8 @@ module ag_tb_time
         if (master_die >= 0 && int'(die) == master_die)
           time_error($sformatf("die %s, the time master, sends a sync acknowledge", die_text(die)));
         if (master_die >= 0 && int'(die) != master_die) begin
-          link_gap = 0;
+          link_gap[0] = 0;
+          link_gap[1] = 0;
           master_gap = 0;
           for (int d = 0; d < NumDies; d++) gate_resolve(d, start);
         end
@@ -254,12 +255,13 @@ module ag_tb_time
     end
   endfunction
 
-  // Deterministic acceptance stays closed from a link loss until the slave has launched its acknowledge,
-  // and on the master from the launch of a sync until that acknowledge.
+  // Deterministic acceptance stays closed from the die's own link loss until the slave has launched its
+  // acknowledge, and on the master from the launch of a sync until that acknowledge. A die whose peer has
+  // left while it is still up may accept, so the loss is taken from the die's own lanes.
   function automatic void gate_check_cycle(input int unsigned die);
     bit closed;
     if (!gate_check[die] || !rst_ni[die] || master_die < 0) return;
-    closed = link_gap || (int'(die) == master_die && master_gap);
+    closed = link_gap[die] || (int'(die) == master_die && master_gap);
     if (!closed) return;
     gate_cycles[die]++;
     // the tail of a packet cut by a cold link-up is taken while the link is down
@@ -291,10 +293,9 @@ module ag_tb_time
       control_flit(1, ag_tb_top.u_mon_ba.flit, ag_tb_top.u_mon_ba.flit_start, ag_tb_top.u_mon_ba.since_marker,
                    ag_tb_top.u_mon_ba.now, ag_tb_top.u_mon_ba.width);
     end
-    if (!rst_ni[0] || !rst_ni[1] || ag_tb_top.u_mon_ab.off_flit > 8 || ag_tb_top.u_mon_ba.off_flit > 8) begin
-      link_gap = 1;
-      master_gap = 0;
-    end
+    if (!rst_ni[0] || ag_tb_top.u_mon_ab.off_flit > 8) link_gap[0] = 1;
+    if (!rst_ni[1] || ag_tb_top.u_mon_ba.off_flit > 8) link_gap[1] = 1;
+    if (link_gap[0] || link_gap[1]) master_gap = 0;
 
     agree_check();
     for (int d = 0; d < NumDies; d++) gate_check_cycle(d);

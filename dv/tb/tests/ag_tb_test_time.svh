@@ -2,6 +2,7 @@
 localparam int unsigned TimeCtrlDet = 4;
 localparam int unsigned TimeCtrlMaster = 5;
 localparam int unsigned TimeCtrlSync = 6;
+localparam int unsigned TimeStatusSynced = 12;
 localparam int unsigned OpPing = 1;
 localparam int unsigned OpEcho = 2;
 localparam int unsigned OpSync = 3;
@@ -101,7 +102,7 @@ task automatic time_reset(input int master, input width_e max_width, input int u
 endtask
 
 function automatic bit synced_seen(input int unsigned die);
-  return link_up(die) && status_value[die][StatusSynced];
+  return link_up(die) && status_value[die][TimeStatusSynced];
 endfunction
 
 task automatic wait_both_synced(input longint unsigned limit);
@@ -356,11 +357,11 @@ task automatic test_time_sync_crc();
   reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
   start = cycle;
   value = '1;
-  while (value[StatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
-  if (value[StatusSynced]) tb_error("STATUS.synced of the master still set 2000 cycles after CTRL.sync");
-  while (!value[StatusSynced] && cycle - start < 6000) reg_read(master, RegStatus, value);
+  while (value[TimeStatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
+  if (value[TimeStatusSynced]) tb_error("STATUS.synced of the master still set 2000 cycles after CTRL.sync");
+  while (!value[TimeStatusSynced] && cycle - start < 6000) reg_read(master, RegStatus, value);
   unsynced = cycle - start;
-  if (!value[StatusSynced]) tb_error("STATUS.synced of the master not set again after the sync retry");
+  if (!value[TimeStatusSynced]) tb_error("STATUS.synced of the master not set again after the sync retry");
   if (unsynced < longint'(SyncRetry))
     tb_error($sformatf("the master was synced again %0d cycles after CTRL.sync although the acknowledge was lost",
                        unsynced));
@@ -418,19 +419,27 @@ task automatic test_time_marker(input int unsigned rounds);
     am = (pick == 0) ? 1 : ((pick == 1) ? flit_time + 1 : ((pick == 2) ? 2 * flit_time + 1 : 1 + $urandom % (3 * flit_time)));
     intervals = {intervals, $sformatf(" x%0d:%0d", width_lanes(max_width), am)};
     for (int d = 0; d < NumDies; d++) time_width[d] = max_width;
+    // The retrain is delayed on the master only, so the slave's beats in flight may come late.
     model.warm_retrain(cycle);
+    if (master == DieA) u_det_ba.late_ok = 1;
+    else u_det_ab.late_ok = 1;
     reg_write(1 - master, RegCtrl, time_ctrl(1 - master, 1'b1, 1'b0, 1'b0));
     reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b1, 1'b0));
     wait_lanes_off(20000);
     for (int d = 0; d < NumDies; d++) reg_write(d, RegAmInterval, am);
     time_link_up(200000);
+    u_det_ab.late_ok = 0;
+    u_det_ba.late_ok = 0;
     time_det_on(DieA, 1'b0, n[DieA]);
     time_det_on(DieB, 1'b0, n[DieB]);
     det_checkers_on(link_width());
   end
   repeat (2000) @(posedge clk);
   drain(20000);
-  det_result_check(200, 1'b0);
+  det_result_check(200, 1'b1);
+  if ((master == DieA) ? u_det_ab.late != 0 : u_det_ba.late != 0)
+    tb_error($sformatf("%0d flagged beats of the master late, although its register retrains waited for them",
+                       (master == DieA) ? u_det_ab.late : u_det_ba.late));
   for (int op = OpPing; op <= OpAck; op++)
     if (u_time.marker_ahead[0][op] + u_time.marker_ahead[1][op] == 0)
       tb_error($sformatf("no %s flit with a marker right before it", u_time.op_name(8'(op))));
@@ -583,17 +592,17 @@ task automatic test_time_ctrl_sync(input int unsigned syncs);
   if (u_time.ctrl_seen[master][OpSync] + u_time.ctrl_seen[slave][OpSync] != sent)
     tb_error("a sync was sent after CTRL.sync was written on the slave");
   reg_read(slave, RegStatus, value);
-  if (!value[StatusSynced]) tb_error("STATUS.synced of the slave cleared by CTRL.sync on the slave");
+  if (!value[TimeStatusSynced]) tb_error("STATUS.synced of the slave cleared by CTRL.sync on the slave");
 
   for (int s = 0; s < syncs; s++) begin
     sent = u_time.ctrl_seen[master][OpSync];
     reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
     start = cycle;
     value = '1;
-    while (value[StatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
-    if (value[StatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not cleared", s));
-    while (!value[StatusSynced] && cycle - start < 4000) reg_read(master, RegStatus, value);
-    if (!value[StatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not set again", s));
+    while (value[TimeStatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
+    if (value[TimeStatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not cleared", s));
+    while (!value[TimeStatusSynced] && cycle - start < 4000) reg_read(master, RegStatus, value);
+    if (!value[TimeStatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not set again", s));
     if (cycle - start > down_worst) down_worst = cycle - start;
     if (u_time.ctrl_seen[master][OpSync] != sent + 1)
       tb_error($sformatf("sync %0d: %0d sync flits after one CTRL.sync", s, u_time.ctrl_seen[master][OpSync] - sent));

@@ -1,5 +1,10 @@
 // TIME SYNC HELPERS
+localparam int unsigned CtrlTimeMaster = 5;
 localparam int unsigned CtrlSync = 6;
+localparam int unsigned StatusSynced = 12;
+localparam int unsigned StatusDetOpen = 13;
+localparam int unsigned CtrlDetMode = 4;
+localparam int unsigned ErrDetRefused = 7;
 
 function automatic longint unsigned time_gap();
   logic [StampW-1:0] a;
