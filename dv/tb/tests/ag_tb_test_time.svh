@@ -419,8 +419,11 @@ task automatic test_time_marker(input int unsigned rounds);
     am = (pick == 0) ? 1 : ((pick == 1) ? flit_time + 1 : ((pick == 2) ? 2 * flit_time + 1 : 1 + $urandom % (3 * flit_time)));
     intervals = {intervals, $sformatf(" x%0d:%0d", width_lanes(max_width), am)};
     for (int d = 0; d < NumDies; d++) time_width[d] = max_width;
-    // The retrain is delayed on the master only, so the slave's beats in flight may come late.
+    // The retrain is delayed on the master only, so the slave's beats in flight may come late. The share
+    // window is off until the new width is known.
     model.warm_retrain(cycle);
+    u_det_ab.flit_cycles = 0;
+    u_det_ba.flit_cycles = 0;
     if (master == DieA) u_det_ba.late_ok = 1;
     else u_det_ab.late_ok = 1;
     reg_write(1 - master, RegCtrl, time_ctrl(1 - master, 1'b1, 1'b0, 1'b0));
