@@ -47,6 +47,8 @@ TB_TESTS += align_wait:131
 TB_TESTS += replay_goodput:301
 TB_TESTS += replay_start_x16_short:311 replay_start_x16_long:312 replay_start_x8_short:313
 TB_TESTS += replay_start_x8_long:314 replay_start_x4_short:315 replay_start_x4_long:316
+TB_TESTS += replay_hold_x16_short:331 replay_hold_x16_long:332 replay_hold_x8_short:333
+TB_TESTS += replay_hold_x8_long:334 replay_hold_x4_short:335 replay_hold_x4_long:336
 TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrain:324 replay_widen:325
 TB_TESTS += replay_idle:326 replay_window:327
 
@@ -81,10 +83,9 @@ TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := axi_s1:133 reset_b:62
+TB_KNOWN_FAIL := axi_s1:133
 TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_min_x16:411 det_min_x8:412 det_min_x4:413 det_change:421
-TB_KNOWN_FAIL += time_retrain:411 time_asym:412 time_sync_crc:413 time_marker:414 time_die_reset:415
-TB_KNOWN_FAIL += time_lost_beat:416 time_ctrl_sync:417
+TB_KNOWN_FAIL += time_retrain:411 time_asym:412 time_marker:414 time_die_reset:415 time_lost_beat:416
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
