@@ -433,7 +433,11 @@ class ag_tb_tests;
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
 
+  // deterministic latency
+  `include "tests/ag_tb_test_det.svh"
+
   // time sync
+  `include "tests/ag_tb_test_time.svh"
   `include "tests/ag_tb_test_time_unit.svh"
 
   // deterministic sending side
@@ -536,6 +540,24 @@ class ag_tb_tests;
       "stream_stall":    test_stream_stall(WIDTH_X16);
       "coh_stall_x4":    test_coh_stall(WIDTH_X4);
       "stream_stall_x4": test_stream_stall(WIDTH_X4);
+
+      // deterministic latency
+      "det_x16":         test_det_width(WIDTH_X16);
+      "det_x8":          test_det_width(WIDTH_X8);
+      "det_x4":          test_det_width(WIDTH_X4);
+      "det_min_x16":     test_det_min(WIDTH_X16);
+      "det_min_x8":      test_det_min(WIDTH_X8);
+      "det_min_x4":      test_det_min(WIDTH_X4);
+      "det_change":      test_det_change();
+
+      // time sync
+      "time_retrain":    test_time_retrain(100);
+      "time_asym":       test_time_asym(6);
+      "time_sync_crc":   test_time_sync_crc();
+      "time_marker":     test_time_marker(6);
+      "time_die_reset":  test_time_die_reset();
+      "time_lost_beat":  test_time_lost_beat();
+      "time_ctrl_sync":  test_time_ctrl_sync(10);
 
       // deterministic sending side
       "det_send_x16":    test_det_send(WIDTH_X16, 28, 2);
