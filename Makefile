@@ -4,9 +4,54 @@ BUILD ?= build
 RTL_F := rtl/ag_top.f
 JOBS ?= $(shell nproc)
 
-.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean
+# Every target runs under one job server of JOBS slots unless make was given its own -j. A make started inside
+# a recipe, a planted-fault run or Verilator's C++ build, finds the server in MAKEFLAGS and takes its slots
+# from it.
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+endif
+
+.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean \
+	ci-times FORCE
 
 all: lint elab test
+
+FORCE:
+
+# COMPILER CACHE
+# The Verilator builds share one cache, which lets a planted-fault copy take every object its fault leaves
+# unchanged from the fault-free build. A copy passes the cache folder of the first build on its command line.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE := 8G
+endif
+
+# LONGEST FIRST
+# Runs are given as KEY=FILE and ordered by the seconds recorded for KEY in .ci/times.tsv (make ci-times).
+# Make starts ready targets in prerequisite order, so the long runs start first and the tail of a parallel run
+# stays short. A run without a record goes first, because a new test is more often long than short.
+CI_TIMES := .ci/times.tsv
+ci_order = $(shell printf '%s\n' $(1) | awk -F= -v times=$(CI_TIMES) \
+  'BEGIN { while ((getline line < times) > 0) { split(line, f, "\t"); if (f[2] ~ /^[0-9]/) seconds[f[1]] = f[2] } } \
+   { print ($$1 in seconds ? seconds[$$1] : 1e9), $$2 }' | sort -s -k1,1gr | cut -d' ' -f2)
+
+# PLANTED FAULT ROWS
+# Rows are chosen by unit or id, all rows when none is given.
+MUTANT_TABLE := dv/mutants/table.tsv
+MUTANT_OUT := $(BUILD)/mutants
+MUTANT_CI_UNITS := ag_lane ag_rxbuf ag_flit ag_wrr ag_credit ag_proto ag_regs
+MUTANT_SELECT ?=
+mutant_rows = $(shell awk -F'\t' -v pick=" $(strip $(1)) " \
+  'NR > 1 && (pick == "  " || index(pick, " " $$2 " ") || index(pick, " " $$1 " ")) { print $$1 }' $(MUTANT_TABLE))
+MUTANT_CI_ROWS := $(call mutant_rows,$(MUTANT_CI_UNITS))
+MUTANT_ROWS := $(call mutant_rows,$(MUTANT_SELECT))
+MUTANT_TESTS := $(shell awk -F'\t' 'NR > 1 { print $$1 "=" $$7 }' $(MUTANT_TABLE))
+MUTANT_TOP_TESTS := $(patsubst test-top:%,%,$(filter test-top:%,$(foreach row,$(MUTANT_TESTS),$(lastword $(subst =, ,$(row))))))
+mutant_test = $(patsubst $(1)=%,%,$(filter $(1)=%,$(MUTANT_TESTS)))
 
 # LINT
 lint: lint-verilator lint-slang
@@ -31,15 +76,30 @@ include dv/tb/tb.mk
 test: test-unit test-top
 
 # PLANTED FAULTS (deliberate test bugs, dv/mutants/table.tsv), each run on a copy of the tree
-# Each fault build takes two compile jobs, so JOBS / 2 faults run at once.
-MUTANT_CI_UNITS := ag_lane ag_rxbuf ag_flit ag_wrr ag_credit ag_proto ag_regs
-MUTANT_RUN := BUILD=$(BUILD) JOBS=$(JOBS) MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) bash dv/mutants/run.sh
+# A row's fault runs once the tests its row names have passed on the fault-free build here, which also fills
+# the compiler cache. All copies come from one snapshot of the tree.
+base_results = $(if $(filter test-top:%,$(1)),$(call tb_result,$(patsubst test-top:%,%,$(1))),$(RESULTS_$(1)))
+RESULTS_test-top = $(TB_RESULTS)
+RESULTS_test-unit = $(call unit_results,$(UNIT_TESTS))
+RESULTS_test = $(RESULTS_test-unit) $(RESULTS_test-top)
+$(foreach bench,$(UNIT_BENCHES),$(eval RESULTS_test-unit-$(bench) = $$(call unit_results,$$(filter $(bench):%,$$(UNIT_TESTS)))))
 
-mutants-ci:
-	$(MUTANT_RUN) $(MUTANT_CI_UNITS)
+$(MUTANT_OUT)/tree.tar: FORCE
+	mkdir -p $(@D)
+	tar -C . $(addprefix --exclude=./,$(sort build $(BUILD) .git)) -cf $@ .
 
-mutants:
-	$(MUTANT_RUN)
+define mutant_run
+$(MUTANT_OUT)/$(1).result: $(MUTANT_OUT)/tree.tar $(call base_results,$(call mutant_test,$(1))) FORCE
+	@BUILD=$(BUILD) bash dv/mutants/run.sh --one $(1) $(call base_results,$(call mutant_test,$(1)))
+endef
+$(foreach row,$(sort $(MUTANT_ROWS) $(MUTANT_CI_ROWS)),$(eval $(call mutant_run,$(row))))
+mutant_order = $(call ci_order,$(foreach row,$(1),$(row)=$(MUTANT_OUT)/$(row).result))
+
+mutants-ci: $(call mutant_order,$(MUTANT_CI_ROWS))
+	@BUILD=$(BUILD) bash dv/mutants/run.sh --summary $(MUTANT_CI_ROWS)
+
+mutants: $(call mutant_order,$(MUTANT_ROWS))
+	@BUILD=$(BUILD) bash dv/mutants/run.sh --summary $(MUTANT_ROWS)
 
 # SYNTHESIS (outside CI, needs OpenROAD-flow-scripts in FLOW_HOME)
 SYN_CORES ?= 4
@@ -56,4 +116,14 @@ clean:
 	rm -rf $(BUILD)
 
 # CI: the README's test command
-ci: lint elab test mutants-ci
+# Elaboration is the longest step that cannot be split, so it starts first. The test and fault runs follow in
+# one list, longest first, and the summaries print when their runs are done.
+CI_RUNS := $(foreach test,$(TB_TESTS),$(test)=$(call tb_result,$(test))) \
+           $(foreach test,$(UNIT_TESTS),$(test)=$(call unit_result,$(test))) \
+           $(foreach row,$(MUTANT_CI_ROWS),$(row)=$(MUTANT_OUT)/$(row).result)
+
+ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci
+
+ci-times:
+	@{ echo "# seconds per run, written by make ci-times from the runs of the last make ci"; \
+	  cat $(TB_BUILD)/*.time $(UNIT_BUILD)/*/*.time $(MUTANT_OUT)/*.time | sort; } > $(CI_TIMES)

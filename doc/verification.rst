@@ -628,13 +628,16 @@ from them. The order comes from ``shuf --random-source`` over a byte stream deri
 ``openssl enc``, so a draw repeats exactly, and lines already in the table are never drawn again. Rows are
 appended to ``dv/mutants/table.tsv`` (id, unit, file, line, old text, new text, test target).
 
-``dv/mutants/run.sh [UNIT...]`` first runs each named test target on an unchanged copy and stops if one
-fails, because a failing test kills nothing. It then copies the repository (without ``build`` and ``.git``)
-for each row, replaces the line after an exact match of the old text, and runs the target under a wall-clock
-limit (``MUTANT_TIMEOUT``, 1,200 s). The result is ``killed`` when the target fails with a ``FAIL`` line (the
-testbench watchdog included), ``survived`` when it passes, ``build-error`` when it fails without one,
-``timeout`` or ``line-gone``. The last line counts each result, and the script fails if a mutant survived.
-``MUTANT_JOBS`` (2) mutants run at once.
+``make mutants`` (every row, or the rows of ``MUTANT_SELECT``, units or ids) and ``make mutants-ci`` make each
+row a target of its own. A row runs only after the tests it names have passed on the unchanged tree, because a
+failing test kills nothing, and such a row is reported as ``base-failed``. Each row is then applied to its own
+copy of the repository (without ``build`` and ``.git``), all copies taken from one snapshot, and its target
+runs under a wall-clock limit (``MUTANT_TIMEOUT``, 900 s, and 300 s per simulation). The result is ``killed``
+when the target fails with a ``FAIL`` line (the testbench watchdog included), ``survived`` when it passes,
+``build-error`` when it fails without one, ``timeout``, ``line-gone`` or ``ambiguous``. A row whose test column
+is ``prove`` runs ``dv/mutants/prove.sh`` instead and gives ``proved`` or ``not-proved``. The last line counts
+each result, and the target fails on anything but a kill, a proof or a waiver. ``dv/mutants/run.sh UNIT...``
+is a short form of ``make mutants``.
 
 Readings of the contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -680,9 +683,26 @@ in its row. A fault is killed when the test prints a ``FAIL`` line, which includ
 watchdog. A build error or a wall-clock time-out is no kill. Twenty-two rows were drawn for the units built so
 far, and eight are left for the replay and time units.
 
-``make mutants-ci`` runs the rows of ``ag_lane`` and ``ag_rxbuf``, whose own testbenches take about a minute.
-The rows of the units tested at the top level name ``test-top``, which needs a full testbench build per
-fault, so they run in ``make mutants`` outside CI. The README gives the results of the runs that were made.
+CI
+--
+
+``make ci`` runs lint, elaboration, the unit and top-level tests and ``make mutants-ci`` in one make run under
+one job server of ``JOBS`` slots (all processors unless given). Every test run and every planted fault is a
+target of its own, so the steps overlap and Verilator's C++ builds take their compile slots from the same
+server. Elaboration starts first, being the longest step that cannot be split. The runs follow in the order
+of ``.ci/times.tsv`` (``make ci-times`` writes it from the last runs), longest first, with runs that have no
+record ahead of them. The summaries print the same lines and apply the same pass rules as the targets run
+alone.
+
+The Verilator builds share a compiler cache (ccache) under ``build/ccache``. The top-level testbench compiles
+each generated C++ file on its own, which lets the fault copies reuse the objects of the fault-free build
+instead of building a base copy first. A fault then recompiles only the files it changes, and its
+Verilation is the larger part of its time. The unit benches are compiled at ``-O0``, because their tests
+run for seconds and the compile time dominates.
+
+``make mutants-ci`` runs the rows of ``ag_lane``, ``ag_rxbuf``, ``ag_flit``, ``ag_wrr``, ``ag_credit``,
+``ag_proto`` and ``ag_regs``, whose rows are all killed or waived. The README gives the results of the
+runs that were made.
 
 Test plan for later features
 ----------------------------

@@ -8,11 +8,16 @@ waivers=dv/mutants/waivers.tsv
 out=${BUILD:-build}/mutants
 [[ $out == /* ]] || out=$root/$out
 
-# wall-clock seconds per fault and per simulation, compile jobs per fault, faults at once
+# The make targets mutants and mutants-ci schedule the rows and call this script per row and for the summary.
+# Given units or ids, it runs their rows through make.
+if [[ ${1:-} != --one && ${1:-} != --summary ]]; then
+  exec make -C "$root" BUILD="${BUILD:-build}" MUTANT_SELECT="$*" mutants
+fi
+
+# wall-clock seconds per fault and per simulation, Verilator jobs per fault
 limit=${MUTANT_TIMEOUT:-900}
 sim_limit=${MUTANT_SIM_TIMEOUT:-300}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
-jobs=${MUTANT_JOBS:-2}
 
 # The test column is a make target. For test-top:NAME:SEED only that top-level test runs, and it must pass
 # without the fault, so the known-failure list is cleared.
@@ -41,7 +46,8 @@ verdict() {
   fi
 }
 
-# Every copy comes from one snapshot taken at the start, so edits to the tree during a run change nothing.
+# Every copy comes from the snapshot the make target takes first, so edits to the tree during a run change
+# nothing.
 snapshot=$out/tree.tar
 copy_tree() {
   rm -rf "$1"
@@ -49,83 +55,97 @@ copy_tree() {
   tar -C "$1" -xf "$snapshot"
 }
 
+# The copy's make joins the job server of the make that started this script and uses the compiler cache of
+# the fault-free build. Variables given to the outer make are dropped, so they cannot reach the copy.
 run_make() {
-  local work=$1 log=$2 jobs=$3 test=$4
-  local args
+  local work=$1 log=$2 test=$3
+  local args flags=${MAKEFLAGS:-}
   mapfile -t args < <(make_args "$test")
-  timeout -k 30 "$limit" make -C "$work" BUILD=build JOBS="$jobs" TB_GROUPS=0 TB_TIMEOUT="$sim_limit" "${args[@]}" >>"$log" 2>&1
+  MAKEFLAGS=${flags%% -- *} timeout -k 30 "$limit" make -C "$work" BUILD=build JOBS="$build_jobs" TB_GROUPS=0 \
+    TB_TIMEOUT="$sim_limit" ${CCACHE_DIR:+"CCACHE_DIR=$CCACHE_DIR"} "${args[@]}" >>"$log" 2>&1
 }
 
 # ONE FAULT ON A COPY
-if [[ ${1:-} == --one ]]; then
-  work=$out/copies/$2
-  trap 'rm -rf "$work"' EXIT
-  copy_tree "$work"
-  IFS=$'\t' read -r id unit file line old new test < <(awk -F'\t' -v id="$2" '$1 == id' "$work/$table")
+# The arguments after the id are the fault-free result files of the row's tests. A row whose tests fail
+# without the fault kills nothing, so it is not run.
+if [[ $1 == --one ]]; then
+  id=$2
+  shift 2
+  start=$(date +%s)
   log=$out/$id.log
-  where=$(python3 "$work"/dv/mutants/apply.py "$work/$file" "$line" "$old" "$new" "$work/$file" 2>"$log")
-  status=$?
+  IFS=$'\t' read -r id unit file line old new test < <(tar -xOf "$snapshot" "./$table" | awk -F'\t' -v id="$id" '$1 == id')
   place=$file:$line
-  case $status in
-    0)
-      read -r at how count <<<"$where"
-      place=$file:$at
-      [[ $at == "$line" && $how == exact ]] || place+=" ($how, table line $line, $count found)"
-      run_make "$work" "$log" "$build_jobs" "$test"
-      result=$(verdict $? "$log")
-      ;;
-    3) result=line-gone ;;
-    4) result=ambiguous ;;
-    *) result=apply-error ;;
-  esac
+  failing=""
+  for base in "$@"; do
+    [[ $(head -1 "$base" 2>/dev/null) == PASS* ]] || failing+=" $(basename "$base" .result)"
+  done
+  if [[ $test == prove ]]; then
+    # An equivalence proof in place of a test. prove.sh applies the fault to its own copy and exits 0 only
+    # on a proof.
+    work=$out/copies/$id
+    trap 'rm -rf "$work"' EXIT
+    copy_tree "$work"
+    (cd "$work" && BUILD=build timeout -k 30 "$limit" bash dv/mutants/prove.sh "$id") >"$log" 2>&1
+    status=$?
+    if ((status == 0)); then
+      result=proved
+    elif ((status == 124)); then
+      result=timeout
+    else
+      result=not-proved
+    fi
+  elif (($# == 0)); then
+    echo "no fault-free results known for target $test" >"$log"
+    result=base-unknown
+  elif [[ -n $failing ]]; then
+    echo "tests failing without a fault:$failing" >"$log"
+    result=base-failed
+  else
+    work=$out/copies/$id
+    trap 'rm -rf "$work"' EXIT
+    copy_tree "$work"
+    where=$(python3 "$work"/dv/mutants/apply.py "$work/$file" "$line" "$old" "$new" "$work/$file" 2>"$log")
+    status=$?
+    case $status in
+      0)
+        read -r at how count <<<"$where"
+        place=$file:$at
+        [[ $at == "$line" && $how == exact ]] || place+=" ($how, table line $line, $count found)"
+        run_make "$work" "$log" "$test"
+        result=$(verdict $? "$log")
+        ;;
+      3) result=line-gone ;;
+      4) result=ambiguous ;;
+      *) result=apply-error ;;
+    esac
+  fi
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$place" "$test" "$result" | tee "$out/$id.result"
+  printf '%s\t%d\n' "$id" $(($(date +%s) - start)) >"$out/$id.time"
   exit 0
 fi
 
-# ROWS OF THE UNITS OR IDS GIVEN, ALL ROWS WITHOUT
-mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.log
-tar -C "$root" --exclude=./build --exclude=./.git -cf "$snapshot" .
-rows=$(awk -F'\t' -v units=" $* " 'NR > 1 && (units == "  " || index(units, " " $2 " ") || index(units, " " $1 " ")) { print $1 "\t" $7 }' "$table")
-[[ -n $rows ]] || { echo "no rows for: $*"; exit 1; }
-
-# Fault builds share one compiler cache, so each copy recompiles only the C++ files its fault changed.
-# The cache lives here, and no build of the product uses it.
+# SUMMARY OF THE ROWS GIVEN
+shift
+(($# > 0)) || { echo "no planted-fault rows chosen"; exit 1; }
 if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out/copies CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=8G
-  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-  ccache --zero-stats >/dev/null
+  ccache --show-stats | grep -iE 'hits|misses' | head -3
 else
-  echo "ccache not found: every fault build compiles from scratch"
+  echo "ccache not found: every fault build compiled from scratch"
 fi
-
-# A test that fails without a fault kills nothing. One copy builds each target once and runs every test.
-base=$out/copies/base
-copy_tree "$base"
-broken=""
-for test in $(cut -f2 <<<"$rows" | sort -u); do
-  run_make "$base" "$out/base.log" "${JOBS:-$build_jobs}" "$test" || broken+=" $test"
-done
-rm -rf "$base"
-if [[ -n $broken ]]; then
-  echo "tests failing without a fault:$broken (log $out/base.log)"
-  exit 1
-fi
-
-cut -f1 <<<"$rows" | xargs -r -P "$jobs" -n 1 "$0" --one
-command -v ccache >/dev/null && ccache --show-stats | grep -iE 'hits|misses' | head -3
 
 # A survivor shown to be equivalent is waived in waivers.tsv with its reason, at most two in all. Anything
-# but a kill or a waiver fails the target.
+# but a kill, a proof or a waiver fails the target.
 (($(grep -vc '^id' "$waivers") <= 2)) || { echo "more than two waivers in $waivers"; exit 1; }
-cat "$out"/*.result | awk -F'\t' -v waivers="$waivers" '
+for id in "$@"; do
+  cat "$out/$id.result" 2>/dev/null || printf '%s\t\t\t\tno-result\n' "$id"
+done | awk -F'\t' -v waivers="$waivers" '
   BEGIN { while ((getline line < waivers) > 0) { split(line, f, "\t"); waived[f[1]] = 1 } }
   $5 == "survived" && ($1 in waived) { $5 = "waived"; print $1 " survived, waived as equivalent" }
-  $5 != "killed" && $5 != "waived" { bad++; if ($5 != "survived") print $1 " " $3 ": " $5 }
+  $5 != "killed" && $5 != "proved" && $5 != "waived" { bad++; if ($5 != "survived") print $1 " " $3 ": " $5 }
   { count[$5]++ }
   END {
-    printf "%d killed, %d survived, %d waived, %d build-error, %d timeout, %d line-gone, %d ambiguous\n",
-      count["killed"], count["survived"], count["waived"], count["build-error"], count["timeout"],
-      count["line-gone"], count["ambiguous"]
+    printf "%d killed, %d proved, %d survived, %d waived, %d build-error, %d timeout, %d line-gone, %d ambiguous, %d base-failed\n",
+      count["killed"], count["proved"], count["survived"], count["waived"], count["build-error"], count["timeout"],
+      count["line-gone"], count["ambiguous"], count["base-failed"]
     exit bad > 0
   }'

@@ -68,9 +68,9 @@ TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := axi_s1:133 reset_b:62
 
-# C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
-# a fault leaves unchanged.
-TB_GROUPS ?= $(JOBS)
+# Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
+# every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.
+TB_GROUPS ?= 0
 
 # Testbench lint waivers are in tb.vlt, each with its reason
 TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
@@ -81,6 +81,12 @@ TB_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 # wall-clock seconds per test run
 TB_TIMEOUT ?= 1800
 
+# ONE RESULT FILE PER RUN
+# The first line of NAME.SEED.result is the PASS or FAIL line, and error lines of the log follow a failure.
+tb_result = $(TB_BUILD)/$(subst :,.,$(1)).result
+TB_RESULTS := $(foreach test,$(TB_TESTS),$(call tb_result,$(test)))
+TB_RUNS := $(sort $(TB_RESULTS) $(foreach test,$(MUTANT_TOP_TESTS),$(call tb_result,$(test))))
+
 .PHONY: test-top tb-build tb-lint
 
 tb-build: $(TB_BIN)
@@ -90,6 +96,7 @@ tb-lint:
 	  $(wildcard rtl/lint.vlt) $(TB_DIR)/tb.vlt -f $(RTL_F) $(TB_SRCS)
 	slang --timescale 1ns/1ps --top ag_tb_top -I$(TB_DIR) -Irtl -y dv/models -f $(RTL_F) $(TB_SRCS)
 
+# Under a job server Verilator leaves out its own -j, so the C++ compiles take their slots from make.
 $(TB_BIN): $(TB_DEPS)
 	mkdir -p $(TB_BUILD)
 	verilator $(TB_VFLAGS) -Mdir $(TB_BUILD)/obj -o ../Vag_tb_top $(wildcard rtl/lint.vlt) $(TB_DIR)/tb.vlt -f $(RTL_F) $(TB_SRCS) $(TB_DIR)/ag_dpi.c \
@@ -97,26 +104,36 @@ $(TB_BIN): $(TB_DEPS)
 
 # A run counts as passed only with its own PASS line, exit status 0 and no simulator error, so a design
 # assertion that stops the simulation fails the test. The timeout catches a run that stops advancing time,
-# which the watchdog inside cannot see.
-test-top: $(TB_BIN)
-	@printf '%s\n' $(TB_TESTS) | xargs -P $(JOBS) -I{} sh -c 'name=$${1%%:*}; seed=$${1##*:}; \
-	  log=$(TB_BUILD)/$$name.$$seed.log; \
-	  timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; \
-	  echo $$? > $$log.rc' sh {}
+# which the watchdog inside cannot see. The run's seconds go to a .time file for the order of the next runs.
+$(TB_RUNS): $(TB_BUILD)/%.result: $(TB_BIN) FORCE
+	@stem=$*; name=$${stem%.*}; seed=$${stem##*.}; log=$(TB_BUILD)/$$stem.log; start=$$(date +%s%N); \
+	timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	  > $$log 2>&1; status=$$?; \
+	line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
+	if [[ $$line == PASS* && $$status == 0 ]] && ! grep -q '^%Error' $$log; then \
+	  echo "$$line"; \
+	else \
+	  [[ $$line == FAIL* ]] || line="FAIL $$name seed=$$seed exit=$$status: $$(grep -m 1 -E '%Error|ERROR' $$log)"; \
+	  echo "$$line"; \
+	  grep -m 3 -E '^ERROR|^%Error' $$log | sed 's/^/    /'; \
+	fi > $@; \
+	printf '%s:%s\t%d\n' $$name $$seed $$((($$(date +%s%N) - start) / 1000000000)) > $(@:.result=.time)
+
+# SUMMARY
+test-top: $(call ci_order,$(foreach test,$(TB_TESTS),$(test)=$(call tb_result,$(test))))
 	@pass=0; fail=0; known=0; \
 	for entry in $(TB_TESTS); do \
-	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(TB_BUILD)/$$name.$$seed.log; \
-	  line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
-	  if [[ $$line == PASS* && $$(cat $$log.rc) == 0 ]] && ! grep -q '^%Error' $$log; then \
+	  result=$(TB_BUILD)/$${entry/:/.}.result; \
+	  line=$$(head -1 $$result); \
+	  if [[ $$line == PASS* ]]; then \
 	    echo "$$line"; pass=$$((pass + 1)); \
 	  else \
-	    [[ $$line == FAIL* ]] || line="FAIL $$name seed=$$seed exit=$$(cat $$log.rc): $$(grep -m 1 -E '%Error|ERROR' $$log)"; \
 	    if [[ " $(TB_KNOWN_FAIL) " == *" $$entry "* ]]; then \
 	      echo "KNOWN-$$line"; known=$$((known + 1)); \
 	    else \
 	      echo "$$line"; fail=$$((fail + 1)); \
 	    fi; \
-	    grep -m 3 -E '^ERROR|^%Error' $$log | sed 's/^/    /'; \
+	    tail -n +2 $$result; \
 	  fi; \
 	done; \
 	echo "$$known known failures (README, known issues)"; \

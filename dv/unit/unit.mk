@@ -4,9 +4,12 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 UNIT_BUILD ?= $(BUILD)/unit
 UNIT_SRC := $(wildcard rtl/*.sv rtl/*.svh dv/models/*.sv)
-UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+# The benches' C++ is compiled without optimization. Their tests run for seconds, and -O0 halves the compile
+# time of the lane bench, which every planted fault of ag_lane rebuilds.
+UNIT_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) -CFLAGS -O0 \
   -Irtl -y rtl -y dv/models rtl/ag_pkg.sv
 UNIT_PLUSARGS := +verilator+rand+reset+2
+UNIT_BENCHES := rxbuf lane replay
 
 # bench:test:seed
 UNIT_RXBUF_TESTS := rxbuf:random:1 rxbuf:random:7 rxbuf:fill:2 rxbuf:stall:3 rxbuf:same_cycle:4 rxbuf:flush:5 \
@@ -16,51 +19,63 @@ UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:1
 UNIT_REPLAY_TESTS := replay:nak:201 replay:stale:202 replay:timeout:203 replay:window:204 replay:wrap:205 \
   replay:receive:206 replay:outside:212 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 \
   replay:random:211
+UNIT_TESTS := $(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS)
 
-.PHONY: test-unit test-unit-rxbuf test-unit-lane test-unit-replay
+.PHONY: test-unit $(addprefix test-unit-,$(UNIT_BENCHES))
 
-$(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv $(UNIT_SRC)
-	mkdir -p $(UNIT_BUILD)/rxbuf
-	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/rxbuf --top-module ag_rxbuf_tb -o Vag_rxbuf_tb $<
+# BENCH BUILDS
+# Under a job server Verilator leaves out its own -j, so the C++ compiles take their slots from make.
+$(foreach bench,$(UNIT_BENCHES),$(UNIT_BUILD)/$(bench)/Vag_$(bench)_tb): $(UNIT_BUILD)/%: $(UNIT_SRC)
+	mkdir -p $(@D)
+	verilator $(UNIT_VFLAGS) --Mdir $(@D) --top-module $(patsubst V%,%,$(@F)) -o $(@F) $(filter dv/unit/%,$^)
 
-$(UNIT_BUILD)/lane/Vag_lane_tb: dv/unit/lane/ag_lane_tb.sv $(UNIT_SRC)
-	mkdir -p $(UNIT_BUILD)/lane
-	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/lane --top-module ag_lane_tb -o Vag_lane_tb $<
+$(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv
+$(UNIT_BUILD)/lane/Vag_lane_tb: dv/unit/lane/ag_lane_tb.sv
+$(UNIT_BUILD)/replay/Vag_replay_tb: dv/unit/replay/ag_replay_tb.sv
 
-$(UNIT_BUILD)/replay/Vag_replay_tb: dv/unit/replay/ag_replay_tb.sv $(UNIT_SRC)
-	mkdir -p $(UNIT_BUILD)/replay
-	verilator $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/replay --top-module ag_replay_tb -o Vag_replay_tb $<
+# ONE RESULT FILE PER RUN
+# bench:test:seed runs into BENCH/TEST-SEED.log, and the first line of TEST-SEED.result is its PASS or FAIL
+# line. A run that ends without its own PASS line counts as failed, which covers a design assertion stopping
+# the simulation.
+unit_result = $(UNIT_BUILD)/$(word 1,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1)))-$(word 3,$(subst :, ,$(1))).result
+unit_results = $(foreach test,$(1),$(call unit_result,$(test)))
 
-# A run that ends without its own PASS line counts as failed, which covers a design assertion stopping the
-# simulation.
-define unit_run
+define unit_bench_runs
+$(call unit_results,$(filter $(1):%,$(UNIT_TESTS))): $(UNIT_BUILD)/$(1)/%.result: $(UNIT_BUILD)/$(1)/Vag_$(1)_tb FORCE
+	@stem=$$*; name=$$$${stem%-*}; seed=$$$${stem##*-}; log=$$(@:.result=.log); start=$$$$(date +%s%N); \
+	$$< +test=$$$$name +seed=$$$$seed +verilator+seed+$$$$seed $(UNIT_PLUSARGS) > $$$$log 2>&1; status=$$$$?; \
+	line=$$$$(grep -m 1 -E '^(PASS|FAIL) ' $$$$log); \
+	if [[ $$$$status -eq 0 && $$$$line == PASS* ]] && ! grep -q '^%Error' $$$$log; then \
+	  echo "$$$$line"; \
+	else \
+	  [[ $$$$line == FAIL* ]] || \
+	    line="FAIL $(1)_$$$$name seed=$$$$seed exit=$$$$status: $$$$(grep -m 1 -E '%Error|ERROR' $$$$log)"; \
+	  echo "$$$$line"; \
+	fi > $$@; \
+	printf '%s:%s:%s\t%d\n' $(1) $$$$name $$$$seed $$$$((($$$$(date +%s%N) - start) / 1000000000)) > $$(@:.result=.time)
+endef
+$(foreach bench,$(UNIT_BENCHES),$(eval $(call unit_bench_runs,$(bench))))
+
+# SUMMARIES
+define unit_summary
 @pass=0; fail=0; \
-for item in $(1); do \
-  bench=$${item%%:*}; rest=$${item#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
-  log=$(UNIT_BUILD)/$$bench/$$name-$$seed.log; \
-  $(UNIT_BUILD)/$$bench/Vag_$${bench}_tb +test=$$name +seed=$$seed +verilator+seed+$$seed $(UNIT_PLUSARGS) \
-    >$$log 2>&1; status=$$?; \
-  line=$$(grep -m 1 -E '^(PASS|FAIL) ' $$log); \
-  if [[ $$status -eq 0 && $$line == PASS* ]] && ! grep -q '^%Error' $$log; then \
-    echo "$$line"; pass=$$((pass + 1)); \
-  else \
-    [[ $$line == FAIL* ]] || \
-      line="FAIL $${bench}_$$name seed=$$seed exit=$$status: $$(grep -m 1 -E '%Error|ERROR' $$log)"; \
-    echo "$$line"; fail=$$((fail + 1)); \
-  fi; \
+for result in $(call unit_results,$(1)); do \
+  line=$$(head -1 $$result); \
+  echo "$$line"; \
+  if [[ $$line == PASS* ]]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 done; \
 echo "$$pass passed, $$fail failed"; \
 test $$fail -eq 0
 endef
 
-test-unit-rxbuf: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb
-	$(call unit_run,$(UNIT_RXBUF_TESTS))
+test-unit-rxbuf: $(call unit_results,$(UNIT_RXBUF_TESTS))
+	$(call unit_summary,$(UNIT_RXBUF_TESTS))
 
-test-unit-lane: $(UNIT_BUILD)/lane/Vag_lane_tb
-	$(call unit_run,$(UNIT_LANE_TESTS))
+test-unit-lane: $(call unit_results,$(UNIT_LANE_TESTS))
+	$(call unit_summary,$(UNIT_LANE_TESTS))
 
-test-unit-replay: $(UNIT_BUILD)/replay/Vag_replay_tb
-	$(call unit_run,$(UNIT_REPLAY_TESTS))
+test-unit-replay: $(call unit_results,$(UNIT_REPLAY_TESTS))
+	$(call unit_summary,$(UNIT_REPLAY_TESTS))
 
-test-unit: $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb $(UNIT_BUILD)/lane/Vag_lane_tb $(UNIT_BUILD)/replay/Vag_replay_tb
-	$(call unit_run,$(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS))
+test-unit: $(call ci_order,$(foreach test,$(UNIT_TESTS),$(test)=$(call unit_result,$(test))))
+	$(call unit_summary,$(UNIT_TESTS))
