@@ -267,8 +267,11 @@ In ``ag_train_map`` the lane counts of both maps equal the chosen width.
 ``peer_expected_seq_o`` goes to ``ag_replay``. A retrain request from ``ag_replay`` (the replay limit) starts a
 retrain like the error thresholds, sends the retrain message and is counted in ``replay_retrain_o`` as well.
 
-Later work: sync and sync acknowledge
-messages for time transfer are not sent, and the trained minimum N is not computed.
+The ping and echo messages leave through ``ag_time``, which merges them with the time sync messages on their
+way to ``ag_flit`` (see ag_time). ``cfg_i.retrain_req`` also comes from ``ag_time``, which delays a register
+retrain in deterministic mode.
+
+Later work: the trained minimum N is not computed.
 
 ag_flit
 -------
@@ -903,9 +906,10 @@ own class. The queues are ``ag_msg_fifo`` instances, small flop FIFOs with flush
      - one slot, or five with data
 
 The input ready signals are flops, set from the previous cycle's link state, enable, cold start and the queue
-count after that cycle's transfers. A beat or message accepted in cycle t is offered to ``ag_arb`` in t + 1. A
-class takes messages from the receive buffer only while its output FIFO has room for three more, which covers
-the messages already picked during the ``RxBufRdLat`` cycles of the buffer read.
+count after that cycle's transfers. A beat or message accepted in cycle t is offered to ``ag_arb`` in t + 1. An
+AXI or coherence class takes messages from the receive buffer only while its output FIFO has room for three
+more, which covers the messages already picked during the ``RxBufRdLat`` cycles of the buffer read. The stream
+counts its reads in flight instead (see Release).
 
 At a cold start the stream input drops its queue and any beat accepted in that cycle, and a register remembers
 an open input packet so that its tail is accepted and dropped through TLAST. On the output a settle counter
@@ -968,6 +972,127 @@ responses until the due counters (AR and AW transfers less RLAST and B transfers
 
 Both ports wait ``RxBufRdLat`` cycles after a cold link-up, dropping messages picked before it.
 
+Release
+~~~~~~~
+
+The receive half of ``ag_stream`` is ``ag_time_release``. It keeps a FIFO of four beats in flops, each with
+its deterministic flag and due time, and its head drives ``m_axis``. An unflagged head is shown at once, as in
+reliable mode. A flagged head is shown while ``time_i`` minus its due time, taken as a signed 32-bit number,
+is zero or more. Beats leave in FIFO order whatever their flag, so order holds across flagged and unflagged
+beats, and a flagged beat that waits for its due cycle holds back every beat behind it.
+
+A flagged beat whose due time has already passed in the first cycle it is at the head is shown in that cycle,
+and ``late_o`` pulses once for it. A head that waited for its due cycle never pulses. A shown beat stays
+valid until it is taken, even if a slave's counter step moves ``time_i`` back below its due time.
+
+``m_axis_tvalid_o`` passes through the 32-bit compare of the head's due time with ``time_i``. This is the
+only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
+counter step.
+
+Reading ahead
+^^^^^^^^^^^^^
+
+The due time of a message in the receive buffer is known only after the read. The release therefore reads any
+stream message as soon as the FIFO can take it, and the beat waits for its due cycle in the FIFO. Two rules
+make the reads fast enough:
+
+* Read priority. ``ag_top`` decodes every flagged stream message that ``ag_flit`` writes into the buffer.
+  The release counts these messages from their write to their arrival from the read. While the count is
+  above zero it sets ``rd_first_i`` of the stream class, so the buffer reads the stream ahead of every other
+  class. In reliable traffic no message is flagged and the read order is the round robin, as before.
+* Exact room. Every cycle in which the ready flop is high and the buffer holds a stream message
+  (``rx_stream_held_o`` of ``ag_arb``, from the registered class count) is counted as a read. The ready
+  flop is set when the FIFO count of the next cycle plus the reads in flight is below four. With the
+  priority set, this count equals the buffer's own picks, so the FIFO reads again in the cycle after a beat
+  leaves. Without it the round robin may pass the stream over, and the count is one read too high for a
+  cycle, which only delays the stream.
+
+At a cold link-up the count of flagged messages is cleared with the buffer. Reads that arrive in the
+``RxBufRdLat`` cycles after it were picked before the flush and are not counted.
+
+.. list-table:: Release of a flagged message
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - w
+     - message on ``rx_msg_o`` of ``ag_flit`` and written into the buffer
+   * - w + 1
+     - stream class read first, read picked
+   * - w + 3
+     - ``rd_valid_o``, beat pushed into the FIFO
+   * - w + 4
+     - beat at the FIFO head, shown if its due cycle has come
+
+``DetReleaseLat`` in ``ag_pkg`` is therefore 4, and ``ag_det_bound`` adds it to the trained minimum.
+
+Sizing
+^^^^^^
+
+We claim that every flagged beat k written in cycle w with a due time d of at least w + 4 is shown exactly at
+d, as long as the link has no errors, the sink holds ``m_axis_tready_i`` high and the beats ahead of k were
+on time. Beat k is read in the first cycle from w + 1 in which every beat ahead has been read and the FIFO with
+its reads in flight holds fewer than four beats. That cycle is the latest of three:
+
+* w + 1. The beat then shows at w + 4, which is at most d.
+* The cycle after the read of beat k - 1. Beat k - 1 was read by its own due time minus 3, which is at most
+  d - 4, so beat k is read by d - 3 and shows by d.
+* The cycle after beat k - 4 leaves the FIFO. The sender accepts at most one beat per cycle, so the due times
+  of k - 4 to k - 1 are four different cycles before d, and beat k - 4 leaves by d - 4. Beat k is read by
+  d - 3 and shows by d.
+
+An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
+acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
+of four cycles (leave, ready, read, push). The stream share of at most two beats per flit time is not needed
+for the bound. It keeps the average below one beat every two cycles at x16, so in steady traffic the FIFO
+seldom fills.
+
+The bound starts at the first flagged message. Unflagged stream messages that still wait in the buffer when
+it is written are read ahead of it, so the first flagged beats after a change to deterministic mode can be
+late if the stream's reads were behind in reliable mode.
+
+Assertions: valid and data held until taken, reads in flight plus FIFO count within the four entries, every
+arriving read counted two cycles before, no flagged beat shown before its due cycle, a flagged beat one cycle
+before its due shown in the next cycle while the counter advances by one, a late beat shown at once and
+counted once, priority only with a flagged message counted, no wrap of that count, abort beats only for an
+open packet.
+
+``dv/unit/release/ag_release_tb.sv`` connects the release to a real ``ag_rxbuf``. A one-slot and a five-slot
+class fill the buffer alongside the stream and are read in 90% of cycles, and due times start near the 32-bit
+wrap. A stream beat written in cycle w gets the due time w + 4 plus a random slack, and never less than one
+more than the due time before it. Each flagged beat must show at its due cycle or, where the test allows late
+beats, after it with exactly one late pulse. ``make test-unit-release`` runs these tests:
+
+.. list-table:: Release unit tests (``make test-unit-release``)
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Test
+     - Traffic
+     - Result
+   * - ``tight`` (2 seeds)
+     - every beat flagged, slack 0, stream in 40% of cycles in bursts of up to 4
+     - 4,000 beats each, all on time
+   * - ``wait``
+     - slack 0 to 60, so beats wait in the FIFO and in the buffer
+     - 4,000 on time
+   * - ``burst``
+     - bursts of up to 24 back-to-back beats, slack 0 to 2
+     - 4,000 on time
+   * - ``mix``
+     - 70% flagged, slack 0 to 20
+     - all 2,738 flagged beats on time
+   * - ``late``
+     - 10% of flagged beats given a due time that has passed or is too near
+     - no early beat, 1,279 late, each with one pulse
+   * - ``stall``
+     - sink ready in 70% of cycles
+     - no early beat, 3,372 late, each with one pulse
+   * - ``reliable``
+     - no flagged beat, sink ready in 80% of cycles
+     - order kept, priority never set
+
 ag_regs
 -------
 
@@ -993,8 +1118,136 @@ copy frozen while up, reserved CTRL bits zero, known ``irq_o`` and ``pready_o``,
 while not taken, a right CRC on every sent message, training ahead of the mailbox, one dispatch per received
 message, and no mailbox send while busy.
 
-Later work: the range check of ``DET_N``, the refusal of a ``STREAM_SHARE`` of three, ``TRAINED_MIN`` and the
-replay and late counters. Their registers exist and read as the specification says.
+A write of ``DET_N`` or ``STREAM_SHARE`` is checked on the written field after the byte strobes are merged in,
+so bits above the field play no part. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in
+``det_cfg_o`` for one cycle, in the same cycle as the new value, with ``n_drop`` holding the old value minus
+the new. The compare against ``trained_min_i`` uses the value of the write cycle. ``ERR_STATUS.det_min`` is
+set by a compare of ``trained_min_i`` with ``DET_N`` in two cases: four cycles after the rise of ``STATUS.up``,
+by which time the bound has been registered, and in any cycle in which ``trained_min_i`` changes.
+``CTRL.sync`` becomes a one-cycle ``sync_req`` one cycle after the write, and ``det_late_i`` counts in
+``CNT_LATE``. ``det_write_o`` is high in the access cycle of a write to ``CTRL``, ``DET_N`` or
+``STREAM_SHARE``. It is decoded from the APB inputs without a register, because it closes stream acceptance in
+the next cycle.
+
+ag_time
+-------
+
+``ag_time`` holds the time counter, the sync exchange, the merge of control messages in front of ``ag_flit``
+and the deterministic acceptance state. Two sub-modules do the counting and the exchange.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``ag_time_count``
+     - 64-bit counter as two 32-bit halves, step by a 64-bit offset in two cycles
+   * - ``ag_time_sync``
+     - master sync with tag, retry and spacing, slave offset pipeline, step and acknowledge, ``synced``
+   * - ``ag_time``
+     - control message merge and drain wait, closures, ``det_open``, delayed register retrain
+
+Counter
+~~~~~~~
+
+The counter is two 32-bit halves. A carry flag is registered one count early and is set exactly when the low
+half is all ones, so each half needs only a 32-bit adder. A step takes two cycles. In the step cycle the low
+half of count + 2 + offset is formed, which is what the low half must read one cycle later plus one plus the
+offset. Its carry out, less the carry the plain count takes into the upper half in between, is 0 or 1 and is
+registered. In the apply cycle the low half is loaded and the upper half adds the offset's upper half and that
+bit. ``time_o`` is therefore exact in every cycle, which the ``TimeCounts`` and ``TimeSteps`` assertions check
+against a 64-bit sum.
+
+The slave forms ``t1 + D - t2`` in 32-bit halves before the step. With r the cycle in which ``ctrl_rx_valid_i``
+shows the sync:
+
+.. list-table:: Slave step pipeline
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - r
+     - sync taken when the die is slave, the state is link-up or up and no step is under way
+   * - r + 1
+     - low half of ``t1 - t2`` and its carry
+   * - r + 2
+     - upper half of ``t1 - t2``, low half plus ``D``
+   * - r + 3
+     - last carry into the upper half, offset complete
+   * - r + 4
+     - step cycle in ``ag_time_count``
+   * - r + 5
+     - apply cycle, counter reads old count plus offset from r + 6
+   * - r + 6
+     - sync acknowledge offered to the merge with the tag of the sync
+
+Sync state
+~~~~~~~~~~
+
+The master keeps a request flag, the sync being handed over, a flag for a sync on its way to the lanes and a
+flag for the wait on its acknowledge. A request comes from the rise of ``up_i``, from ``sync_req`` while up,
+and from the retry. The tag goes up by one for each sync built. A 12-bit timer restarts at each sync launch,
+and the retry fires when it reaches 1,024 with no acknowledge of the current tag. An acknowledge with an older
+tag is ignored because the tag has moved on.
+
+A new sync is built only 64 cycles or more after the previous launch. The slave's arrival stamp is taken when
+the flit leaves deskew, and the step is applied about 40 cycles later at x4 (four beats, a nak word, the
+verdict and the pipeline above). A second sync arriving inside that window would carry an arrival stamp from
+before the first step, and the slave would step twice. The spacing keeps syncs out of the window, which can
+otherwise only be entered by two writes of ``CTRL.sync`` in quick succession. A slave that sees a sync during a
+step still drops it (covered by ``SlaveBusyDrop``), and the master's retry repeats the exchange.
+
+``synced`` on the master is set by the acknowledge of the current tag and cleared when up falls or a sync
+requested by ``CTRL.sync`` launches. On the slave it is set in the cycle after the launch of its acknowledge
+and cleared whenever the state is neither link-up nor up. This also clears it when a training that got as far
+as link-up on the slave fails before up, which the specification does not mention, and keeps a stale time base
+from opening acceptance after such a failure.
+
+Control message merge
+~~~~~~~~~~~~~~~~~~~~~
+
+One message waits in a register in ``ag_time`` and at most one is in ``ag_flit`` between hand-over and launch,
+so the launch pulse (``ctrl_tx_launch_o`` of ``ag_flit``, the first word of a control flit on the lanes) always
+belongs to the message in flight, and its kind (training, sync or acknowledge) is known. Training's messages
+load first. A training message therefore waits behind one earlier control flit at most, which the round trip
+measurement does not see because it works on stamps. Both registers are cleared while ``flit_en_i`` is low,
+as ``ag_flit`` drops its own copies then.
+
+The waiting message is handed to ``ag_flit`` only once acceptance has been closed for ``tx_drain_i`` cycles.
+An 8-bit counter, saturating, counts the cycles since ``det_open`` was last high. Outside deterministic mode it
+is saturated, so control flits are not held, except for the drain wait right after the mode is turned off,
+which keeps the rule for beats accepted just before.
+
+Acceptance
+~~~~~~~~~~
+
+``det_open_q`` holds the acceptance state of the current cycle and drives ``STATUS.det_open``. Its next value
+leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
+same cycle. The next value is low when any of these holds in the current cycle:
+
+* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``.
+* ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
+  The cycle after such a write, in which the new setting shows first, is therefore always closed.
+* ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle
+  closed by the write, acceptance is closed for ``n_drop`` cycles in all.
+* A register retrain in deterministic mode. The request starts a 7-bit timer loaded with N, and
+  ``retrain_req_o`` goes to ``ag_train`` when it has run N cycles. Acceptance then stays closed until up falls,
+  so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
+  straight to ``ag_train``.
+* A control message is loading into the merge register, waits there or is in ``ag_flit`` before its launch.
+
+The drain wait before a control flit counts closed cycles of ``det_open_q``, which are the cycles in which the
+stream port accepted nothing.
+
+Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
+one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
+message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
+when synced and in deterministic mode and not below the trained minimum, closed after a setting write and after
+a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
+in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, a synced master only while
+up and the sync spacing.
 
 Wrappers and ag_top
 -------------------
@@ -1012,14 +1265,11 @@ The wrappers have no reset, so their assertions (known controls and addresses) r
 ``ag_rst_sync`` is two flops with asynchronous assert and release after two clock edges. Its output resets every
 unit and gates the assertions of every unit.
 
-``ag_top`` holds the 64-bit time counter as two 32-bit halves. The carry into the upper half is registered one
-count early, so each half is a 32-bit increment and the value is exact in every cycle (asserted).
+``ag_top`` takes ``time_o`` from ``ag_time``, which also feeds the stamps of ``ag_flit`` and the time
+registers.
 
 Later work
 ----------
 
-Two parts of the requirements are not built:
-
-- Deterministic latency and time (``ag_time``): the release FIFO, sync and sync acknowledge control flits, the
-  stream share tier in ``ag_arb``, the due time and flag in stream messages, the checks of ``DET_N`` and
-  ``STREAM_SHARE``, ``TRAINED_MIN`` and the late counter.
+The sending side of deterministic latency is not built: the stream share tier in ``ag_arb``, the due time and
+flag in stream messages, and the source of ``TRAINED_MIN`` and of the transmit drain bound.
