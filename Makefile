@@ -11,6 +11,11 @@ ifeq ($(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS) --output-sync=target
 endif
 
+# A failing step does not stop the others in CI, so one run reports every check.
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+MAKEFLAGS += -k
+endif
+
 .PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean \
 	ci-times FORCE
 

@@ -29,7 +29,8 @@ UNIT_TESTS := $(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS) $(UNIT
 # Under a job server Verilator leaves out its own -j, so the C++ compiles take their slots from make.
 $(foreach bench,$(UNIT_BENCHES),$(UNIT_BUILD)/$(bench)/Vag_$(bench)_tb): $(UNIT_BUILD)/%: $(UNIT_SRC)
 	mkdir -p $(@D)
-	verilator $(UNIT_VFLAGS) --Mdir $(@D) --top-module $(patsubst V%,%,$(@F)) -o $(@F) $(filter dv/unit/%,$^)
+	verilator $(UNIT_VFLAGS) --Mdir $(@D) --top-module $(patsubst V%,%,$(@F)) -o $(@F) $(filter dv/unit/%,$^) \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 $(UNIT_BUILD)/rxbuf/Vag_rxbuf_tb: dv/unit/rxbuf/ag_rxbuf_tb.sv
 $(UNIT_BUILD)/lane/Vag_lane_tb: dv/unit/lane/ag_lane_tb.sv
