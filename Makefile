@@ -93,8 +93,12 @@ $(MUTANT_OUT)/tree.tar: FORCE
 	mkdir -p $(@D)
 	tar -C . $(addprefix --exclude=./,$(sort build $(BUILD) .git)) -cf $@ .
 
+# In CI every fault waits for the top-level testbench, so that its build, the start of the longest chain of
+# steps, is not starved of compile slots by the unit-bench faults.
+MUTANT_AFTER := $(if $(filter ci,$(MAKECMDGOALS)),$(TB_BIN))
+
 define mutant_run
-$(MUTANT_OUT)/$(1).result: $(MUTANT_OUT)/tree.tar $(call base_results,$(call mutant_test,$(1))) FORCE
+$(MUTANT_OUT)/$(1).result: $(MUTANT_OUT)/tree.tar $(call base_results,$(call mutant_test,$(1))) FORCE | $(MUTANT_AFTER)
 	@BUILD=$(BUILD) bash dv/mutants/run.sh --one $(1) $(call base_results,$(call mutant_test,$(1)))
 endef
 $(foreach row,$(sort $(MUTANT_ROWS) $(MUTANT_CI_ROWS)),$(eval $(call mutant_run,$(row))))
