@@ -60,7 +60,8 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
 ## Build and test
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys with `read_slang`, ccache for the
-planted-fault builds, and zlib for the testbench's CRC expectations. The test command is `make ci`.
+Verilator builds, and zlib for the testbench's CRC expectations. The test command is `make ci`. Every target
+runs under one make job server of `JOBS` slots, all processors unless given, so `make JOBS=2 ci` keeps to two.
 
 | Command | What it runs |
 | --- | --- |
@@ -73,7 +74,8 @@ planted-fault builds, and zlib for the testbench's CRC expectations. The test co
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
-| `make ci` | lint, elab, test and mutants-ci |
+| `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
+| `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
 ## Measured results
 
@@ -106,7 +108,7 @@ delayed lane, with the other lanes' skew on top.
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint (design before the store split, replay and AXI bridge) | `make synth` |
 | Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 16.0 minutes for the whole `bash .ci/run` on an idle machine, package installs included (missed, see known issues) | `bash .ci/run` |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 27.2 minutes with `JOBS=8` at a load average of 14 to 33 from other builds, its own jobs included, and 44 minutes of processor time (missed, see known issues) | `make ci` |
 
 `make test-top` runs 61 tests: 59 pass and the 2 listed below fail. `make test-unit` runs 33 tests, which all
 pass.
@@ -171,4 +173,4 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Three planted faults of ag_replay and the AXI bridge survive, so their rows stay out of `make mutants-ci` | M23 and M28 change a reset value and M25 a default assignment. Each looks equivalent when read, but none is proved, and the two waivers are taken. `dv/mutants/draw.sh` skips lines that name the reset but not the lines inside a reset branch, which is how M23 and M28 were drawn. |
 | Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
-| `bash .ci/run` takes 16.0 minutes on 8 cores, against at most 15 for `make ci` and an aim of 10 | Lint, elaboration and the three unit benches take about 7 minutes, the top-level build and its 61 tests about 2, and the planted faults about 7, half of that the fault-free build that primes the compiler cache. An earlier tree with fewer tests took 12.8 minutes. The run used 53 minutes of processor time, so a two-core machine needs at least 27 minutes; that has not been measured. |
+| `make ci` has not been timed on an idle machine, and its one run on 8 cores missed the 15-minute limit | That run shared the machine with other builds and had about 1.6 cores on average (44 minutes of processor time in 27.2 minutes). Spread over 8 idle cores the same work cannot take less than 5.5 minutes, but that has not been shown. Before the steps were run side by side, `bash .ci/run` took 16.0 minutes on an idle machine and 53 minutes of processor time, with fewer tests. A two-core machine has not been timed. A run with `JOBS=3` at a load average of 12 to 27 took 31.1 minutes. |
