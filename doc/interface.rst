@@ -922,7 +922,8 @@ they are sent. A restart during a replay starts the replay again from its own se
 next flit to send moves the replay on to the ack. These events restart transmission:
 
 * A nak word or a header nak, unless it names the sequence of the last restart and arrives within two flit
-  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges.
+  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges. A header that
+  arrives while the die's own up flag is clear also only acknowledges.
 * The replay timeout. When flits are unacked and ``O`` has not moved for ``REPLAY_TIMEOUT.timeout`` cycles in
   which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
   change of ``O`` and at every restart.
@@ -1014,9 +1015,9 @@ testbench observes both ends on the sender's ``lane_tx_o``. With ``F`` the first
 the receiver takes (good, with the up flag), ``L`` the cycle of the first word of ``F`` on the sender's
 ``lane_tx_o``, ``D`` and ``R`` the ``RTT.one_way`` and ``RTT.rtt`` fields and ``W`` the flit time (4, 8 or 16
 cycles), the nak decision is cycle ``L + D + W + 2``, and the first resent word must appear by cycle
-``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit. While up, a die sends
-a control flit only as an echo of a ping, and no die pings while up, so that case cannot arise until the time
-sync is built.
+``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit, which happens while
+up when the decision falls while a sync or sync acknowledge of the receiving die is between its stamp and its
+launch.
 
 Reset
 -----
