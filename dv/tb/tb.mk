@@ -79,7 +79,7 @@ TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := axi_s1:133 reset_b:62
-TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_min_x16:411 det_min_x8:412 det_min_x4:413 det_change:421
+TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_change:421
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
