@@ -88,12 +88,16 @@ module ag_tb_det_check
   det_beat_t pending[$];
   longint unsigned window_accepts[$];
   bit showing;
+  bit in_open;                       // an input packet has beats accepted and no TLAST yet
+  bit in_droppable;                  // that packet may be lost as a whole
 
   initial begin
     enable = 0;
     late_ok = 0;
     flit_cycles = 0;
     showing = 0;
+    in_open = 0;
+    in_droppable = 0;
     now = 0;
     clear_settings();
     clear_figures();
@@ -161,7 +165,11 @@ module ag_tb_det_check
     beat.n = det_mode ? det_n : 0;
     beat.due = det_mode ? tx_time_i[31:0] + 32'(det_n) : 32'h0;
     beat.late_ok = late_ok;
-    beat.droppable = model.drop_accepts[Dir] || model.drop_warm[Dir];
+
+    // A packet that starts droppable, or is open at a reset, may be lost whole, its tail included.
+    if (!in_open) in_droppable = model.drop_accepts[Dir] || model.drop_warm[Dir];
+    beat.droppable = in_droppable || model.drop_accepts[Dir] || model.drop_warm[Dir];
+    in_open = !s_tlast_i;
     pending.push_back(beat);
     accepted++;
     if (!det_mode) return;
@@ -285,8 +293,11 @@ module ag_tb_det_check
 
   always @(posedge clk_i) begin
     now++;
-    if ((!tx_rst_ni && tx_rst_q) || (!rx_rst_ni && rx_rst_q))
+    if ((!tx_rst_ni && tx_rst_q) || (!rx_rst_ni && rx_rst_q)) begin
       foreach (pending[k]) pending[k].droppable = 1;
+      if (in_open) in_droppable = 1;
+    end
+    if (!tx_rst_ni) in_open = 0;
     tx_rst_q = tx_rst_ni;
     rx_rst_q = rx_rst_ni;
 
