@@ -459,14 +459,16 @@ sideband.
      - use case one: 500 register retrains from die A under traffic, each with a new draw of per-lane skew (0
        to 96 UI), wire delay (2 to 40 cycles), reversal and dead lanes that keep the width (x8 and x4 through
        ``CTRL.max_width``). After each link-up and sync, ``TRAINED_MIN`` is read on both dies,
-       ``ERR_STATUS.det_min`` must match ``TRAINED_MIN > DET_N``, and writes of 23, 65 and ``TRAINED_MIN - 1``
-       must be refused with ``det_refused`` and the old value kept. N is then drawn from ``max(24,
+       ``ERR_STATUS.det_min`` must match ``TRAINED_MIN > DET_N``, and writes of 23, 65 and, where it lies in 24
+       to 64, ``TRAINED_MIN - 1`` must be refused with ``det_refused`` and the old value kept. N is then drawn from ``max(24,
        TRAINED_MIN)`` to 64, or with a minimum above 64 every value from 24 to 64 must be refused. Die A
        streams at full rate, die B streams at 15% and issues AXI reads and writes. Every flagged beat of die A
-       must be exact, and die A must stay in flit mode for ``DET_N`` cycles after its retrain request. Each
-       retrain carries 400 cycles of traffic after the sync (``+det_window=N``)
-     - trained minimum range, retrains that allowed deterministic mode and those above 64, wire range,
-       refusals, least retrain delay over ``DET_N``, latency histogram, AXI results, wall time
+       must be exact, and while its acceptance was open die A must stay in flit mode for ``DET_N`` cycles after
+       its retrain request (two cycles of slack for the monitor). Each retrain carries 400 cycles of traffic
+       after the sync (``+det_window=N``), and ``+verbose`` prints one line per retrain
+     - trained minimum range and histogram, retrains that allowed deterministic mode and those above 64, wire
+       range, retrains with an odd lane round trip, refusals, least retrain delay over ``DET_N``, latency
+       histogram, AXI results, wall time
    * - ``det_min_x16``, ``det_min_x8``, ``det_min_x4``
      - 411 to 413
      - review findings R3 and R4: the shortest wire, ``DET_N`` at ``max(24, TRAINED_MIN)``, die A's stream at
