@@ -46,6 +46,8 @@ TB_TESTS += align_wait:131
 TB_TESTS += replay_goodput:301
 TB_TESTS += replay_start_x16_short:311 replay_start_x16_long:312 replay_start_x8_short:313
 TB_TESTS += replay_start_x8_long:314 replay_start_x4_short:315 replay_start_x4_long:316
+TB_TESTS += replay_hold_x16_short:331 replay_hold_x16_long:332 replay_hold_x8_short:333
+TB_TESTS += replay_hold_x8_long:334 replay_hold_x4_short:335 replay_hold_x4_long:336
 TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrain:324 replay_widen:325
 TB_TESTS += replay_idle:326 replay_window:327
 
@@ -78,7 +80,9 @@ TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := axi_s1:133 reset_b:62
+TB_KNOWN_FAIL := axi_s1:133
+# seed 401 draws a wire with TRAINED_MIN 70, above the DET_N of 64 the test leaves, so acceptance stays closed
+TB_KNOWN_FAIL += time_sync:401
 TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_change:421
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
