@@ -2,6 +2,9 @@
 localparam int unsigned CtrlLinkEn = 0;
 localparam int unsigned CtrlRetrain = 1;
 localparam int unsigned CtrlMaxWidthLsb = 2;
+localparam int unsigned CtrlDetMode = 4;
+localparam int unsigned CtrlTimeMaster = 5;
+localparam int unsigned CtrlSync = 6;
 localparam logic [31:0] CtrlEnables = 32'h0000_0700;  // AXI, stream and coherence enables
 localparam logic [31:0] CtrlReset = 32'h0000_0709;
 localparam int unsigned StatusStateLsb = 0;
@@ -437,6 +440,7 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_det.svh"
 
   // time sync
+  `include "tests/ag_tb_test_time.svh"
   `include "tests/ag_tb_test_time_unit.svh"
 
   // deterministic sending side
@@ -548,6 +552,15 @@ class ag_tb_tests;
       "det_min_x8":      test_det_min(WIDTH_X8);
       "det_min_x4":      test_det_min(WIDTH_X4);
       "det_change":      test_det_change();
+
+      // time sync
+      "time_retrain":    test_time_retrain(100);
+      "time_asym":       test_time_asym(6);
+      "time_sync_crc":   test_time_sync_crc();
+      "time_marker":     test_time_marker(6);
+      "time_die_reset":  test_time_die_reset();
+      "time_lost_beat":  test_time_lost_beat();
+      "time_ctrl_sync":  test_time_ctrl_sync(10);
 
       // deterministic sending side
       "det_send_x16":    test_det_send(WIDTH_X16, 28, 2);

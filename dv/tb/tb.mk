@@ -13,6 +13,7 @@ TB_SRCS := $(TB_DIR)/ag_tb_pkg.sv \
            $(TB_DIR)/ag_tb_axi_mgr.sv \
            $(TB_DIR)/ag_tb_axi_mem.sv \
            $(TB_DIR)/ag_tb_det_check.sv \
+           $(TB_DIR)/ag_tb_time.sv \
            $(TB_DIR)/ag_tb_top.sv
 TB_DEPS := $(TB_SRCS) $(TB_DIR)/ag_tb_tests.svh $(TB_DIR)/ag_tb_axi_model.svh $(wildcard $(TB_DIR)/tests/*.svh) $(TB_DIR)/tb.vlt $(TB_DIR)/ag_dpi.c $(TB_DIR)/ag_tb_det_check.c $(RTL_F) $(shell grep -v '^+' $(RTL_F)) \
            $(wildcard rtl/*.svh rtl/lint.vlt dv/models/*.sv)
@@ -73,6 +74,8 @@ TB_TESTS += det_change:421
 
 # time sync
 TB_TESTS += time_sync:401
+TB_TESTS += time_retrain:411 time_asym:412 time_sync_crc:413 time_marker:414
+TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
 
 # deterministic sending side
 TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
@@ -81,9 +84,12 @@ TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := axi_s1:133
+# a slave that leaves up on the peer's retrain reopens acceptance before its resent beats are out, and an odd
+# lane round trip leaves the two counters a cycle apart
+TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_change:421
+TB_KNOWN_FAIL += time_retrain:411 time_asym:412 time_marker:414 time_die_reset:415 time_lost_beat:416
 # seed 401 draws a wire with TRAINED_MIN 70, above the DET_N of 64 the test leaves, so acceptance stays closed
 TB_KNOWN_FAIL += time_sync:401
-TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_change:421
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
