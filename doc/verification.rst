@@ -1,12 +1,15 @@
 Verification
 ============
 
-The block is verified by two unit testbenches, a top-level testbench with two dies, a transaction-level
-reference model, planted faults and two Murphi models of the replay protocol. The testbenches and the reference
-model were written from the interface specification and the unit contracts, without reading the RTL bodies.
-Expected values come from the reference model or from zlib, never from the design. Every test runs from a
-random initial state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed
-seed, with the RTL assertions on, and prints one ``PASS`` or ``FAIL`` line with its figures.
+The block is verified by four unit testbenches (``ag_lane``, ``ag_rxbuf``, ``ag_replay`` and the stream
+release), a top-level testbench with two dies, a transaction-level reference model, planted faults and two
+Murphi models of the replay protocol. The testbenches and the reference model were written from the interface
+specification and the unit contracts, without reading the RTL bodies, except for the stream release bench, the
+directed tests ``time_sync``, ``det_send_*`` and ``replay_hold_*``, and the tests added to kill planted faults,
+which were written from the specification's rules by designers who had read the RTL. Expected values come from
+the reference model or from zlib, never from the design. Every test runs from a random initial state
+(``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed seed, with the RTL
+assertions on, and prints one ``PASS`` or ``FAIL`` line with its figures.
 
 Top-level testbench
 -------------------
@@ -888,22 +891,3 @@ run for seconds and the compile time dominates.
 ``make mutants-ci`` runs the rows of ``ag_lane``, ``ag_rxbuf``, ``ag_flit``, ``ag_wrr``, ``ag_credit``,
 ``ag_proto`` and ``ag_regs``, whose rows are all killed or waived. The README gives the results of the
 runs that were made.
-
-Test plan for later features
-----------------------------
-
-These tests cover cases of the design review whose features are not built yet. Each is written when its
-feature lands.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Test
-     - Review cases
-   * - deterministic latency and time
-     - use case one (500 retrains, every latency equal to N, N below the minimum refused), use case two
-       (counters within one cycle), marker forced into sync, ping and echo flits, nak word requested while a
-       sync flit is stamped, lost sync acknowledge while the slave streams, share register write of three
-       refused, N raised and lowered and mode toggled, die reset of slave and master
-     - R3 to R7, R12, S3, S4, S6
