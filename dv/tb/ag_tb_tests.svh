@@ -415,6 +415,7 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_reset.svh"
   `include "tests/ag_tb_test_counters.svh"
   `include "tests/ag_tb_test_training.svh"
+  `include "tests/ag_tb_test_training_edge.svh"
   `include "tests/ag_tb_test_replay_ber.svh"
 
   // replay
@@ -480,6 +481,8 @@ class ag_tb_tests;
 
       // training
       "align_wait":      test_align_wait();
+      "lanes_edge":      test_lanes_edge();
+      "pattern_window":  test_pattern_window();
 
       // replay
       "replay_goodput":         test_replay_goodput();
