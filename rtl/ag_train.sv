@@ -211,10 +211,11 @@ module ag_train
   logic        window_done_q;
   logic [15:0] window_q;
   logic        sample_q;
+  logic [ 1:0] sample_late_q;  // sample_q two and one cycles ago
   logic        pattern_clear_q;
   logic        result_ready;
 
-  assign result_ready = window_done_q && !sample_q && own_valid;
+  assign result_ready = window_done_q && !sample_q && (sample_late_q == '0) && own_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,9 +223,11 @@ module ag_train
       window_done_q   <= 1'b0;
       window_q        <= '0;
       sample_q        <= 1'b0;
+      sample_late_q   <= '0;
       pattern_clear_q <= 1'b0;
     end else begin
       sample_q        <= 1'b0;
+      sample_late_q   <= {sample_late_q[0], sample_q};
       pattern_clear_q <= 1'b0;
       if (state_q != LS_PATTERN || state_d != LS_PATTERN) begin
         window_on_q   <= 1'b0;
@@ -246,6 +249,9 @@ module ag_train
   end
 
   // WIDTH AND LANE MAPS
+  // The clear reaches the lane checkers two cycles after the window opens (pattern_clear_q, then the lane's
+  // own register), so the checkers are sampled two cycles after the window count ends. They then cover
+  // PATTERN_WORDS + 1 words.
   logic choose_q;
   logic map_done;
   logic map_ok;
@@ -253,7 +259,7 @@ module ag_train
   ag_train_map u_map (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .sample_i         (sample_q),
+      .sample_i         (sample_late_q[1]),
       .rx_pattern_good_i(rx_pattern_good_i),
       .rx_pattern_lane_i(rx_pattern_lane_i),
       .own_valid_o      (own_valid),

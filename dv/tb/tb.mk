@@ -68,7 +68,6 @@ TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := axi_s1:133 reset_b:62
-TB_KNOWN_FAIL += pattern_window:136
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
