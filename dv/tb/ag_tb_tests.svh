@@ -483,6 +483,7 @@ class ag_tb_tests;
       "align_wait":      test_align_wait();
       "lanes_edge":      test_lanes_edge();
       "pattern_window":  test_pattern_window();
+      "locked_ping":     test_locked_ping();
 
       // replay
       "replay_goodput":         test_replay_goodput();

@@ -40,7 +40,7 @@ TB_TESTS += marker_count:111
 
 # training
 TB_TESTS += align_wait:131
-TB_TESTS += lanes_edge:135 pattern_window:136
+TB_TESTS += lanes_edge:135 pattern_window:136 locked_ping:137
 
 # replay
 TB_TESTS += replay_goodput:301

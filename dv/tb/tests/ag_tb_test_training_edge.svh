@@ -173,3 +173,43 @@ task automatic test_pattern_window();
   figures = $sformatf("lane=%0d good_at_%0d=%0b good_at_%0d=%0b %s", corrupt_lane, WindowWrong, good_at_limit,
                       WindowWrong - 1, good_below, phy_figures());
 endtask
+
+
+// LOCKED MESSAGE RESENT IN PING
+// Every locked message of die A is lost until A's lanes carry flits, so die B can only learn of A's lock from
+// the locked messages that A keeps sending in the ping state. The link must come up without a failed training.
+localparam int MonFlit = 3;  // mode of the wire monitor while flits run
+
+task automatic test_locked_ping();
+  longint unsigned start;
+  longint unsigned ping_seen;
+  int unsigned dropped;
+  logic [31:0] value;
+
+  draw_phy(1'b0, 0, 1'b0);
+  u_phy.sb_drop_op[0] = SB_LOCKED;
+  u_phy.sb_drop_left[0] = -1;
+  reset_both(16);
+  poll_en = 1;
+
+  start = cycle;
+  while (u_mon_ab.mode != MonFlit && cycle - start < 100000) @(posedge clk);
+  if (u_mon_ab.mode != MonFlit) tb_error("wire A>B: no flits within 100000 cycles");
+  ping_seen = cycle;
+  u_phy.sb_drop_left[0] = 0;
+  u_phy.sb_drop_op[0] = SB_NONE;
+  dropped = u_phy.sb_dropped_op[0][SB_LOCKED];
+  if (dropped == 0) tb_error("no locked message of die A was dropped");
+
+  wait_link_up(200000, linkup_cycles);
+  for (int d = 0; d < NumDies; d++) begin
+    reg_read(d, RegCntTrainFail, value);
+    if (value != 0) tb_error($sformatf("die %s: %0d failed trainings", die_name(d), value));
+  end
+  traffic(1, 1, 70, 70, 50, 0);
+  repeat (2000) @(posedge clk);
+  drain(20000);
+  health_check(0);
+  figures = $sformatf("linkup=%0d flits_from_A_at=%0d locked_dropped=%0d %s %s", linkup_cycles, ping_seen - start,
+                      dropped, phy_figures(), traffic_figures());
+endtask
