@@ -73,7 +73,7 @@ printf '%s\n' "${models[@]}" | tee -a "$out/gold.f" >>"$out/gate.f"
 
 # Every signal is matched by name and each module is proved as one partition, because a partition per bit
 # costs a solver start per bit of a wide flit store. With every register matched the partition has no state
-# of its own, so an induction of depth 1 is enough, and the base case stays within the per-fault time limit.
+# of its own, so an induction of depth 1 is enough and keeps the base case short.
 cat >"$out/$id.eqy" <<EOF
 [gold]
 read_slang -f $out/gold.f --top $module -DSYNTHESIS $macros
