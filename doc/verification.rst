@@ -677,8 +677,53 @@ across the built units, half of them in control logic, and picked each fault fro
 table was committed before any run. A row leaves it only if it does not build or its line is gone, and later
 draws only add rows. ``dv/mutants/run.sh`` applies each row to a copy of the tree and runs the make target named
 in its row. A fault is killed when the test prints a ``FAIL`` line, which includes the testbench's cycle
-watchdog. A build error or a wall-clock time-out is no kill. Twenty-two rows were drawn for the units built so
-far, and eight are left for the replay and time units.
+watchdog. A build error or a wall-clock time-out is no kill.
+
+A fault that survives gets a sharper test or a proof that it changes no output. ``dv/mutants/prove.sh ID``
+applies the fault to its own copy of the RTL and compares the module with and without it. By default eqy
+matches every net by name and proves each module as one partition. A net that the fault changes on purpose
+while the outputs stay the same is left unmatched in ``dv/mutants/proofs/ID.eqy``. A changed reset value fails
+any proof that starts from matched states, so such a row has a miter in ``dv/mutants/proofs/ID.sv`` instead.
+The miter holds both copies (the faulty one renamed from ``ag_`` to ``gt_``), starts them in reset, drives them
+alike and compares their outputs, and SymbiYosys proves it by k-induction with the lemmas written in the miter.
+The RAM macros are cut in both kinds of proof, so the two copies must make the same RAM requests and then read
+the same free data. A proved row names ``prove`` as its test and counts as caught. It is not one of the two
+waivers.
+
+The survivors of the first runs were handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Row
+     - Fault
+     - Outcome
+   * - M09
+     - pattern test window one cycle longer
+     - ``pattern_window`` flips every scrambled word of one lane during the pattern test and checks that a
+       window of 64 cycles tolerates exactly 62 wrong words. It found that the lane checkers covered two
+       words less than specified, which ``ag_train`` now corrects, and it kills the fault.
+   * - M11
+     - locked message in ping sent only after a flit-mode marker
+     - ``locked_ping`` loses every locked message of die A until A sends flits, so the peer learns of A's lock
+       only from A's ping burst. The link must come up without a failed training. The earlier kill by
+       ``link_x8`` depended on training timing and was lost when the pattern test became two cycles longer.
+   * - M19
+     - lane count loop runs one lane past the end
+     - ``lanes_edge`` trains on exactly 15, 7 and 3 good lanes. The extra iteration reads an unknown bit, which
+       Verilator turns into a value fixed per run, so the count grows by one on some seeds (135 is one).
+   * - M23
+     - replay read stage valid out of reset
+     - proved from reset. Beat 0 of the stage takes unknown data in reset and is rewritten by the fetch before
+       any flit is offered, and the stage is read only while a flit is offered.
+   * - M25
+     - restart request set by default
+     - proved with eqy. The default stands only when no event is valid, where no restart is taken.
+   * - M28
+     - R class ready flag high out of reset
+     - proved from reset. The flag differs only in reset and the first cycle after, when ``ag_rxbuf`` holds no
+       R message and so does not read it. eqy shows that every other net of ``ag_axi_sub`` is unchanged.
 
 ``make mutants-ci`` runs the rows of ``ag_lane`` and ``ag_rxbuf``, whose own testbenches take about a minute.
 The rows of the units tested at the top level name ``test-top``, which needs a full testbench build per

@@ -125,8 +125,9 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 - Every test a row names must pass on the copy without a fault first.
 - The fault builds share a compiler cache (ccache) and compile each generated C++ file on its own, so a copy
   recompiles only the files its fault changed (78 to 81 percent of the compiles came from the cache).
-- A survivor is either killed by a new or sharper test or proved equivalent with `dv/mutants/prove.sh` (eqy)
-  and listed in `dv/mutants/waivers.tsv` with its reason, two at most.
+- A survivor is either killed by a new or sharper test or proved equivalent with `dv/mutants/prove.sh`, by
+  eqy or, for a changed reset value, by a SymbiYosys miter that starts both versions in reset. A proved row
+  names `prove` as its test. At most two rows are waived in `dv/mutants/waivers.tsv`, each with its reason.
 
 | Row | Unit | Result | Test |
 | --- | --- | --- | --- |
@@ -136,20 +137,20 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 | M04, M07, M12, M14 | ag_lane | killed | lane testbench |
 | M06, M13, M15, M21, M22 | ag_flit | killed | link_x16 and every other test |
 | M08 | ag_proto | killed | link_x16 and every other test |
-| M09 | ag_train | survived | none (known issues) |
+| M09 | ag_train | open, its test fails without the fault (known issues) | pattern_window |
 | M10 | ag_train | killed | align_wait |
 | M11 | ag_train | killed | link_x8, lanes seed 15, linkup_loss, marker_count |
 | M16 | ag_wrr | killed | lanes and the message rate tests |
 | M17 | ag_credit | waived, proved equivalent with eqy | |
 | M18 | ag_lane | waived as equivalent | |
-| M19 | ag_train | survived | none (known issues) |
+| M19 | ag_train | killed (on seeds where the bit read past the mask is 1) | lanes_edge |
 | M20 | ag_train | killed | link_x16 and every other test |
-| M23 | ag_replay | survived (a reset value of the replay read stage, not proved equivalent) | ag_replay testbench |
+| M23 | ag_replay | proved equivalent from reset | `prove.sh M23` |
 | M24 | ag_replay | killed | ag_replay testbench |
-| M25 | ag_replay | survived (a default that every live branch overrides, not proved equivalent) | replay_ber_x16 |
+| M25 | ag_replay | proved equivalent with eqy | `prove.sh M25` |
 | M26 | ag_replay | killed | link_x16 |
 | M27 | ag_axi | killed | axi_peer_reset |
-| M28 | ag_axi | survived (a reset value of a ready flag read only while the link is up, not proved equivalent) | axi_reset_a |
+| M28 | ag_axi | proved equivalent from reset, with the receive buffer that reads the flag | `prove.sh M28` |
 | M29 | ag_axi | killed | axi_resp_drop |
 | M30 | ag_axi | killed | axi_random |
 | M31 | ag_rxbuf | killed | ag_rxbuf testbench |
@@ -167,8 +168,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up, so the replay-start tests cannot force it. The hold was cut to the cycles from the flit choice to its launch (at most 6, 9 and 15 cycles at x16, x8 and x4) and is covered by assertions in `ag_flit_send`. The time sync will make it reachable. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
-| Two planted faults of ag_train survive, so its rows stay out of `make mutants-ci` | M09 lengthens the pattern test window by one cycle. The window opens at a point inside the die that the testbench cannot see, so no test measures its length yet. M19 adds an iteration past the last lane to the lane-count loop, which only reads beyond the mask and leaves the counts unchanged in simulation. It is not waived because M17 and M18 take both waivers. |
-| Three planted faults of ag_replay and the AXI bridge survive, so their rows stay out of `make mutants-ci` | M23 and M28 change a reset value and M25 a default assignment. Each looks equivalent when read, but none is proved, and the two waivers are taken. `dv/mutants/draw.sh` skips lines that name the reset but not the lines inside a reset branch, which is how M23 and M28 were drawn. |
+| `pattern_window` fails (known failure in `make test-top`), so planted fault M09 stays open | The lane checkers count the wrong words of `PATTERN_WORDS - 1` cycles where the specification gives `PATTERN_WORDS + 1`, because the clear reaches them two cycles after the window opens. The fix in `ag_train` delays the sample by those two cycles. |
 | Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
 | `bash .ci/run` takes 16.0 minutes on 8 cores, against at most 15 for `make ci` and an aim of 10 | Lint, elaboration and the three unit benches take about 7 minutes, the top-level build and its 61 tests about 2, and the planted faults about 7, half of that the fault-free build that primes the compiler cache. An earlier tree with fewer tests took 12.8 minutes. The run used 53 minutes of processor time, so a two-core machine needs at least 27 minutes; that has not been measured. |
