@@ -435,7 +435,7 @@ package ag_pkg;
   localparam int unsigned SyncRetry = 1024;  // cycles from a sync launch to its retry
   localparam int unsigned ShareW = 2;
   // a flagged stream message on ag_flit's rx_msg_o in cycle w can be on m_axis from w + DetReleaseLat
-  localparam int unsigned DetReleaseLat = 6;
+  localparam int unsigned DetReleaseLat = 4;
 
   // register settings seen by ag_time and the stream units
   typedef struct packed {
@@ -452,6 +452,12 @@ package ag_pkg;
     logic synced;
     logic det_open;
   } det_status_t;
+
+  // deterministic stream sending side
+  localparam logic [ShareW-1:0] DetShareMax = 2'd2;  // most beats per flit, the bound assumes it
+  localparam int unsigned StreamBankDepth = 4;  // stream credits held ahead of acceptance
+  localparam int unsigned StreamBankW = 3;
+  localparam int unsigned DetDrainW = 8;
 
   // FIXED PIPELINE DEPTHS
   // a beat accepted with its start-of-flit flag leaves its first word on the lanes this many cycles later
