@@ -721,8 +721,10 @@ The survivors of the first runs were handled as follows.
        ``link_x8`` depended on training timing and was lost when the pattern test became two cycles longer.
    * - M19
      - lane count loop runs one lane past the end
-     - ``lanes_edge`` trains on exactly 15, 7 and 3 good lanes. The extra iteration reads an unknown bit, which
-       Verilator turns into a value fixed per run, so the count grows by one on some seeds (135 is one).
+     - ``lanes_edge`` trains on exactly 15, 7 and 3 good lanes and passes on the design. The extra iteration
+       reads an unknown bit past the mask, which Verilator turns into a value fixed per run, and the count grows
+       by one only where that bit is 1 for both directions of a die. On seed 135 it is not, and the fault
+       survives. The row stays open. Dead lanes in one direction only would need one such bit, not two.
    * - M23
      - replay read stage valid out of reset
      - proved from reset. Beat 0 of the stage takes unknown data in reset and is rewritten by the fetch before
