@@ -717,8 +717,9 @@ The survivors of the first runs were handled as follows.
    * - M11
      - locked message in ping sent only after a flit-mode marker
      - ``locked_ping`` loses every locked message of die A until A sends flits, so the peer learns of A's lock
-       only from A's ping burst. The link must come up without a failed training. The earlier kill by
-       ``link_x8`` depended on training timing and was lost when the pattern test became two cycles longer.
+       only from A's ping burst, and A must send one before its lanes carry flits. The link must come up
+       without a failed training. The earlier kill by ``link_x8`` depended on training timing and was lost
+       when the pattern test became two cycles longer.
    * - M19
      - lane count loop runs one lane past the end
      - ``lanes_edge`` trains on exactly 15, 7 and 3 good lanes and passes on the design. The extra iteration

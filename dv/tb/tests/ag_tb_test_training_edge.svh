@@ -199,7 +199,7 @@ task automatic test_locked_ping();
   u_phy.sb_drop_left[0] = 0;
   u_phy.sb_drop_op[0] = SB_NONE;
   dropped = u_phy.sb_dropped_op[0][SB_LOCKED];
-  if (dropped == 0) tb_error("no locked message of die A was dropped");
+  if (dropped == 0) tb_error("die A sent no locked message before its lanes carried flits");
 
   wait_link_up(200000, linkup_cycles);
   for (int d = 0; d < NumDies; d++) begin

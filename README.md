@@ -139,7 +139,7 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 | M08 | ag_proto | killed | link_x16 and every other test |
 | M09 | ag_train | killed | pattern_window |
 | M10 | ag_train | killed | align_wait |
-| M11 | ag_train | survived link_x8 once the pattern test became two cycles longer; now named locked_ping (see known issues) | locked_ping |
+| M11 | ag_train | killed (it survived link_x8 once the pattern test became two cycles longer) | locked_ping |
 | M16 | ag_wrr | killed | lanes and the message rate tests |
 | M17 | ag_credit | waived, proved equivalent with eqy | |
 | M18 | ag_lane | waived as equivalent | |
@@ -168,7 +168,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up, so the replay-start tests cannot force it. The hold was cut to the cycles from the flit choice to its launch (at most 6, 9 and 15 cycles at x16, x8 and x4) and is covered by assertions in `ag_flit_send`. The time sync will make it reachable. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
-| Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. M11's new test `locked_ping` had not been run against the fault when this was written. |
+| Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
 | `bash .ci/run` takes 16.0 minutes on 8 cores, against at most 15 for `make ci` and an aim of 10 | Lint, elaboration and the three unit benches take about 7 minutes, the top-level build and its 61 tests about 2, and the planted faults about 7, half of that the fault-free build that primes the compiler cache. An earlier tree with fewer tests took 12.8 minutes. The run used 53 minutes of processor time, so a two-core machine needs at least 27 minutes; that has not been measured. |
