@@ -736,7 +736,8 @@ The survivors of the first runs were handled as follows.
    * - M28
      - R class ready flag high out of reset
      - proved from reset. The flag differs only in reset and the first cycle after, when ``ag_rxbuf`` holds no
-       R message and so does not read it. eqy shows that every other net of ``ag_axi_sub`` is unchanged.
+       R message and so does not read it. eqy shows that every other net of ``ag_axi_sub`` is unchanged, which
+       takes about half an hour.
 
 ``make mutants-ci`` runs the rows of ``ag_lane`` and ``ag_rxbuf``, whose own testbenches take about a minute.
 The rows of the units tested at the top level name ``test-top``, which needs a full testbench build per
