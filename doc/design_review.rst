@@ -59,8 +59,8 @@ is not built yet, the row says which.
      - high
      - Stamps are taken at lane boundaries, after control words on transmit and after deskew on receive.
        ``ag_lane`` announces each marker a flit ahead.
-     - Ping and echo stamps now: the launch-prediction assertion in the flit unit and the round trip
-       checked at every width. The forced marker into sync flits waits for time sync.
+     - The launch-prediction assertion in the flit unit. ``time_marker``: markers forced right before and one
+       flit before ping, echo, sync and acknowledge flits, with equal counters and exact latency.
    * - R6
      - A slave die resets and accepts stream beats before the sync, so their due times are in an unrelated
        time base, and a beat replayed 40,000 cycles late looks early in a 16-bit compare.
@@ -68,8 +68,10 @@ is not built yet, the row says which.
      - Acceptance stays closed after every link-up until the sync is acknowledged. Due times are 32 bits.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
-     - Waits for deterministic mode: die reset of slave and master with the stream running, and a retrain
-       with a lost stream flit.
+     - ``time_die_reset``: die reset of slave and master in deterministic mode with the stream running, no
+       beat early after the cold link-up. ``time_lost_beat``: a lost stream flit, late beats counted exactly
+       in ``CNT_LATE`` of the receiving die. ``make test-unit-release`` (``late``, ``stall``): no flagged
+       beat early on the receive side and one late pulse for every beat shown after its due cycle.
    * - R7
      - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
        per-die setting unknown to the far side.
@@ -96,7 +98,7 @@ is not built yet, the row says which.
      - Nak word insertion and detection in the lane testbench (``lane_nak``). ``replay_start_x16_short``,
        ``replay_start_x16_long``, ``replay_start_x8_short``, ``replay_start_x8_long``,
        ``replay_start_x4_short`` and ``replay_start_x4_long`` measure the nak decision to the first resent
-       word against ``RTT.rtt`` + 8.
+       word against ``RTT.rtt`` + 8, and ``replay_hold_*`` the same with the nak word behind a sync flit.
    * - R10
      - Mixed traffic at x16 owes credits for several classes on most flits. A credit link message sent first
        cuts data beats per flit from three to two.

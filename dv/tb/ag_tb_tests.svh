@@ -2,6 +2,9 @@
 localparam int unsigned CtrlLinkEn = 0;
 localparam int unsigned CtrlRetrain = 1;
 localparam int unsigned CtrlMaxWidthLsb = 2;
+localparam int unsigned CtrlDetMode = 4;
+localparam int unsigned CtrlTimeMaster = 5;
+localparam int unsigned CtrlSync = 6;
 localparam logic [31:0] CtrlEnables = 32'h0000_0700;  // AXI, stream and coherence enables
 localparam logic [31:0] CtrlReset = 32'h0000_0709;
 localparam int unsigned StatusStateLsb = 0;
@@ -14,6 +17,7 @@ bit verbose;
 bit keep_going;
 bit poll_en;
 bit poll_hold[NumDies];
+bit poll_reading[NumDies];                    // a status read has passed its hold check
 logic [31:0] status_value[NumDies];
 bit status_fresh[NumDies];
 int unsigned ups_seen[NumDies];
@@ -84,7 +88,9 @@ class ag_tb_tests;
     forever begin
       for (int unsigned die = 0; die < NumDies; die++) begin
         if (poll_en && !poll_hold[die] && rst_n[die]) begin
+          poll_reading[die] = 1;
           reg_read(die, RegStatus, value);
+          poll_reading[die] = 0;
           if (!poll_hold[die] && rst_n[die]) begin
             if (verbose && value[7:0] != status_value[die][7:0])
               $display("cycle %0d: die %s status %08h state %0d", cycle, die_name(die), value, status_state(value[StatusStateLsb+:4]));
@@ -157,8 +163,10 @@ class ag_tb_tests;
   endtask
 
   task automatic reset_die(input int unsigned die, input int unsigned cycles);
+    // A status read that passed its hold check in this time step has not yet claimed the bus, and it must not
+    // run into the reset, where it would delay the first access after the release.
     poll_hold[die] = 1;
-    while (apb_busy(die)) @(posedge clk);
+    while (apb_busy(die) || poll_reading[die]) @(posedge clk);
     @(posedge clk);
     rst_n[die] <= 1'b0;
     @(negedge clk);
@@ -420,6 +428,7 @@ class ag_tb_tests;
 
   // replay
   `include "tests/ag_tb_test_replay.svh"
+  `include "tests/ag_tb_test_replay_hold.svh"
 
   // AXI bridge
   `include "tests/ag_tb_test_axi.svh"
@@ -428,7 +437,11 @@ class ag_tb_tests;
   // receive buffer
   `include "tests/ag_tb_test_credit.svh"
 
+  // deterministic latency
+  `include "tests/ag_tb_test_det.svh"
+
   // time sync
+  `include "tests/ag_tb_test_time.svh"
   `include "tests/ag_tb_test_time_unit.svh"
 
   // deterministic sending side
@@ -499,6 +512,12 @@ class ag_tb_tests;
       "replay_start_x8_long":   test_replay_start(WIDTH_X8, 40);
       "replay_start_x4_short":  test_replay_start(WIDTH_X4, 2);
       "replay_start_x4_long":   test_replay_start(WIDTH_X4, 40);
+      "replay_hold_x16_short":  test_replay_start_hold(WIDTH_X16, 2);
+      "replay_hold_x16_long":   test_replay_start_hold(WIDTH_X16, 40);
+      "replay_hold_x8_short":   test_replay_start_hold(WIDTH_X8, 2);
+      "replay_hold_x8_long":    test_replay_start_hold(WIDTH_X8, 40);
+      "replay_hold_x4_short":   test_replay_start_hold(WIDTH_X4, 2);
+      "replay_hold_x4_long":    test_replay_start_hold(WIDTH_X4, 40);
       "replay_wrap":            test_replay_wrap();
       "replay_lane_kill":       test_replay_lane_kill();
       "replay_credit":          test_replay_credit();
@@ -528,6 +547,24 @@ class ag_tb_tests;
       "stream_stall":    test_stream_stall(WIDTH_X16);
       "coh_stall_x4":    test_coh_stall(WIDTH_X4);
       "stream_stall_x4": test_stream_stall(WIDTH_X4);
+
+      // deterministic latency
+      "det_x16":         test_det_width(WIDTH_X16);
+      "det_x8":          test_det_width(WIDTH_X8);
+      "det_x4":          test_det_width(WIDTH_X4);
+      "det_min_x16":     test_det_min(WIDTH_X16);
+      "det_min_x8":      test_det_min(WIDTH_X8);
+      "det_min_x4":      test_det_min(WIDTH_X4);
+      "det_change":      test_det_change();
+
+      // time sync
+      "time_retrain":    test_time_retrain(100);
+      "time_asym":       test_time_asym(6);
+      "time_sync_crc":   test_time_sync_crc();
+      "time_marker":     test_time_marker(6);
+      "time_die_reset":  test_time_die_reset();
+      "time_lost_beat":  test_time_lost_beat();
+      "time_ctrl_sync":  test_time_ctrl_sync(10);
 
       // deterministic sending side
       "det_send_x16":    test_det_send(WIDTH_X16, 28, 2);

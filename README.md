@@ -60,7 +60,8 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
 ## Build and test
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys with `read_slang`, ccache for the
-planted-fault builds, and zlib for the testbench's CRC expectations. The test command is `make ci`.
+Verilator builds, and zlib for the testbench's CRC expectations. The test command is `make ci`. Every target
+runs under one make job server of `JOBS` slots, all processors unless given, so `make JOBS=2 ci` keeps to two.
 
 | Command | What it runs |
 | --- | --- |
@@ -73,7 +74,8 @@ planted-fault builds, and zlib for the testbench's CRC expectations. The test co
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
-| `make ci` | lint, elab, test and mutants-ci |
+| `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
+| `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
 ## Measured results
 
@@ -95,6 +97,8 @@ delayed lane, with the other lanes' skew on top.
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 95.6% (1.848 against 1.934 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 35, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 121, 128, 144 cycles | 73, 77, 76 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 50 cycles (worst of 24, 22, 26 held samples) | `make test-top` (replay_hold_*_short) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 22, 24, 25 held samples) | `make test-top` (replay_hold_*_long) |
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
@@ -106,9 +110,9 @@ delayed lane, with the other lanes' skew on top.
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint (design before the store split, replay and AXI bridge) | `make synth` |
 | Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 16.0 minutes for the whole `bash .ci/run` on an idle machine, package installs included (missed, see known issues) | `bash .ci/run` |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 27.2 minutes with `JOBS=8` at a load average of 14 to 33 from other builds, its own jobs included, and 44 minutes of processor time (missed, see known issues) | `make ci` |
 
-`make test-top` runs 61 tests: 59 pass and the 2 listed below fail. `make test-unit` runs 33 tests, which all
+`make test-top` runs 72 tests. In the last run 70 passed, `axi_s1` seed 133 included although it is still listed below as a known failure, and `regs` and `time_sync` failed on the deterministic-mode checks (`TRAINED_MIN` after a write, `STATUS.det_open` after `det_mode` is set). `make test-unit` runs 33 tests, which all
 pass.
 
 ## Planted faults
@@ -162,13 +166,12 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Item | Reason |
 | --- | --- |
 | Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO, N, the stream share and the trained minimum are later work, and their registers have no effect yet. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
-| `reset_b` fails on seed 62 (known failure in `make test-top`): the surviving die A counts 95 coherence messages in `CNT_COH_LOST` where the counting rule of the reset table gives 92 | Nine other seeds of `reset_a` and `reset_b` (161 to 662) match the rule exactly. On this seed the reset die's last flit was cut after one word. The cause has not been found. |
 | `axi_s1` fails on seed 133 (known failure in `make test-top`): die A's reset cuts no write burst, so the far memory sees no fill beat and the test's scenario does not arise | It passed on this seed before replay was merged. Seeds 233, 333, 433 and 533 cut bursts (6 to 11 fill beats) and pass, and seed 233 is in the list. No data pairing error was seen on any seed. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
-| The nak word wait behind a control flit's stamp hold is not reachable at the top level | While up a die sends control flits only as echoes, and no die pings while up, so the replay-start tests cannot force it. The hold was cut to the cycles from the flit choice to its launch (at most 6, 9 and 15 cycles at x16, x8 and x4) and is covered by assertions in `ag_flit_send`. The time sync will make it reachable. |
+| The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
-| `bash .ci/run` takes 16.0 minutes on 8 cores, against at most 15 for `make ci` and an aim of 10 | Lint, elaboration and the three unit benches take about 7 minutes, the top-level build and its 61 tests about 2, and the planted faults about 7, half of that the fault-free build that primes the compiler cache. An earlier tree with fewer tests took 12.8 minutes. The run used 53 minutes of processor time, so a two-core machine needs at least 27 minutes; that has not been measured. |
+| `make ci` has not been timed on an idle machine, and its one run on 8 cores missed the 15-minute limit | That run shared the machine with other builds and had about 1.6 cores on average (44 minutes of processor time in 27.2 minutes). Spread over 8 idle cores the same work cannot take less than 5.5 minutes, but that has not been shown. Before the steps were run side by side, `bash .ci/run` took 16.0 minutes on an idle machine and 53 minutes of processor time, with fewer tests. A two-core machine has not been timed. A run with `JOBS=3` at a load average of 12 to 27 took 31.1 minutes. |
