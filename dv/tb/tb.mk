@@ -84,13 +84,10 @@ TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := axi_s1:133
 # a slave that leaves up on the peer's retrain reopens acceptance before its resent beats are out, and an odd
 # lane round trip leaves the two counters a cycle apart
-TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_change:421
-TB_KNOWN_FAIL += time_retrain:411 time_asym:412 time_marker:414 time_die_reset:415 time_lost_beat:416
-# seed 401 draws a wire with TRAINED_MIN 70, above the DET_N of 64 the test leaves, so acceptance stays closed
-TB_KNOWN_FAIL += time_sync:401
+TB_KNOWN_FAIL := det_x16:401 det_x8:402 det_x4:403 det_change:421
+TB_KNOWN_FAIL += time_marker:414 time_lost_beat:416
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.

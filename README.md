@@ -9,13 +9,15 @@ flits are protected by go-back-N replay.
  protocol ports                                                                  16+2 lanes
  AXI4-Stream   +----------+ class  +---------+ picks  +---------+ beats  +---------+ 32 bits
  coherence x3  | ag_proto |------->| ag_arb  |------->| ag_flit |------->| ag_lane |=========>
- AXI4 sub, mgr |          |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
+ AXI4 sub, mgr | release  |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
  <------------>+----------+ queues | rx buf  | msgs   | framing |        | repair  |
-                                   +---------+        +----+----+        +---------+
-                                        ^ cold start       | ag_replay        ^ mode, maps, nak words
+                    ^ due times    +---------+        +----+----+        +---------+
+                    |                   ^ cold start       | ag_replay        ^ mode, maps, nak words
  APB4, irq     +----------+ config +----------+------------+------------------+
  sideband <--->| ag_regs  |<------>| ag_train |
                +----------+        +----------+
+ time_o <------| ag_time  |<------ sync, ping and echo control flits through ag_flit
+               +----------+
 ```
 
 The specification is `doc/interface.rst`, the unit design is `doc/microarchitecture.rst`, the review of the
@@ -54,8 +56,14 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   (cut stream packets are ended with an abort beat and never merged).
 - APB registers for control, status, thresholds, weights, protocol enables, credits (held pending until a
   cold link-up), error counters, interrupts, time snapshot and the sideband mailbox.
-- The time output counts cycles from reset. Deterministic latency and time sync are not built yet (see the
-  known issues).
+- Time: a 64-bit counter on `time_o`, synchronized after every link-up and on request by a sync control flit
+  from the time master, with the slave stepping by the launch stamp plus the measured one-way delay minus its
+  own arrival stamp, an acknowledge and a retry.
+- Deterministic latency: stream beats of a die in deterministic mode carry a due time of acceptance plus
+  `DET_N` (24 to 64) and are presented on the far `m_axis` in their due cycle. Acceptance is gated by sync,
+  credits and a kept stream share of one or two beats per flit, closes for a lowered `DET_N`, before control
+  flits and before a register retrain, and a trained minimum computed at every link-up refuses any `DET_N`
+  below it. Late beats are delivered at once and counted.
 
 ## Build and test
 
