@@ -1264,6 +1264,9 @@ same cycle. The next value is low when any of these holds in the current cycle:
   so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
   straight to ``ag_train``.
 * A control message is loading into the merge register, waits there or is in ``ag_flit`` before its launch.
+* ``tx_new_ok_i`` from ``ag_flit`` is low, so a replay holds new payload flits back. After a warm retrain the
+  flits sent before it go out again first, and a beat accepted behind them would be late. This also covers
+  the slave, whose acknowledge can leave between resent flits.
 
 The drain wait before a control flit counts closed cycles of ``det_open_q``, which are the cycles in which the
 stream port accepted nothing.

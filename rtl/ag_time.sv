@@ -19,6 +19,7 @@ module ag_time
     input logic               up_i,
     input logic               flit_en_i,
     input logic        [15:0] one_way_i,
+    input logic               tx_new_ok_i, // no replay holds new payload flits back
 
     // CONTROL MESSAGES FROM AG_TRAIN
     input  logic      train_ctrl_valid_i,
@@ -167,7 +168,7 @@ module ag_time
   assign ctrl_busy_d = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
                                      hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
                                      (own_valid && own_ready));
-  assign det_open_d = det_cfg_i.det_mode && synced && up_i && up_q && !det_write_i && !drop_close &&
+  assign det_open_d = det_cfg_i.det_mode && synced && up_i && up_q && tx_new_ok_i && !det_write_i && !drop_close &&
                       drop_timer_q == '0 && !retrain_hold && TrainedMinW'(det_cfg_i.n) >= trained_min_i &&
                       !ctrl_busy_d;
 

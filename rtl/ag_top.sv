@@ -400,6 +400,7 @@ module ag_top
       .up_i              (train_status.up),
       .flit_en_i         (flit_en),
       .one_way_i         (train_status.one_way),
+      .tx_new_ok_i       (tx_new_ok),
       .train_ctrl_valid_i(train_ctrl_valid),
       .train_ctrl_i      (train_ctrl),
       .train_ctrl_ready_o(train_ctrl_ready),

@@ -139,8 +139,9 @@ task automatic test_regs();
   // read-only registers and fields ignore writes
   reg_write(DieA, RegId, 32'h0);
   expect_reg(DieA, RegId, IdValue, '1, "ID after a write");
-  reg_write(DieA, RegTrainedMin, 32'hFFFF_FFFF);
-  expect_reg(DieA, RegTrainedMin, 32'h0, '1, "TRAINED_MIN after a write");
+  reg_read(DieA, RegTrainedMin, value);
+  reg_write(DieA, RegTrainedMin, ~value);
+  expect_reg(DieA, RegTrainedMin, value, '1, "TRAINED_MIN after a write");
   reg_read(DieA, RegLaneTx, value);
   reg_write(DieA, RegLaneTx, ~value);
   expect_reg(DieA, RegLaneTx, value, '1, "LANE_TX after a write");
