@@ -1274,10 +1274,10 @@ stream port accepted nothing.
 Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
 one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
-when synced and in deterministic mode and not below the trained minimum, closed after a setting write and after
-a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
-in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced flags that clear
-after a link drop and the sync spacing.
+when synced and in deterministic mode and not below the trained minimum, closed after a setting write and
+after a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync,
+one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced
+flags that clear after a link drop and the sync spacing.
 
 Deterministic bounds
 ~~~~~~~~~~~~~~~~~~~~
