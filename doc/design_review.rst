@@ -68,8 +68,10 @@ is not built yet, the row says which.
      - Acceptance stays closed after every link-up until the sync is acknowledged. Due times are 32 bits.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
-     - ``time_die_reset``: reset of the slave and then of the master in deterministic mode with the stream
-       running. ``time_lost_beat``: a lost stream flit and a retrain, late beats counted and none early.
+     - ``time_die_reset``: die reset of slave and master in deterministic mode with the stream running, no
+       beat early after the cold link-up. ``time_lost_beat``: a lost stream flit, late beats counted exactly
+       in ``CNT_LATE`` of the receiving die. ``make test-unit-release`` (``late``, ``stall``): no flagged
+       beat early on the receive side and one late pulse for every beat shown after its due cycle.
    * - R7
      - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
        per-die setting unknown to the far side.
@@ -96,7 +98,7 @@ is not built yet, the row says which.
      - Nak word insertion and detection in the lane testbench (``lane_nak``). ``replay_start_x16_short``,
        ``replay_start_x16_long``, ``replay_start_x8_short``, ``replay_start_x8_long``,
        ``replay_start_x4_short`` and ``replay_start_x4_long`` measure the nak decision to the first resent
-       word against ``RTT.rtt`` + 8.
+       word against ``RTT.rtt`` + 8, and ``replay_hold_*`` the same with the nak word behind a sync flit.
    * - R10
      - Mixed traffic at x16 owes credits for several classes on most flits. A credit link message sent first
        cuts data beats per flit from three to two.

@@ -360,7 +360,8 @@ marker precedes the next flit.
 A pick accepted in cycle p joins the flit chosen at the first choice after p, which gives a pick-to-launch
 time of 2B + 3 + m cycles at best and 6B + 2 + m at worst, plus any nak words, when no pacing or control flit
 intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at worst
-10B + 2 + m cycles after it was accepted. This only happens while the flits leave full.
+10B + 2 + m cycles after it was accepted. This only happens while the flits leave full, and never to a flagged
+stream beat, which goes into the kept slots of the closed flit.
 
 The stamp of a control message is written at d as ``time_i + 2B + 2 + m``. After the choice the lane takes one
 beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak word planned
@@ -439,8 +440,9 @@ message in one cycle, launch exactly when predicted and only then, the stamp equ
 the hold up while a control flit is in flight, a constant width while flits run, payload only while the link
 is up, one-slot control messages, pick lengths of 1 to 5, free slots consistent with the slots used, an empty
 second packer image unless a flit is closed, a closed flit never empty, an arrival pulse before every start of
-flit and only one per flit, claims and writes only of owned buffers, extraction only of busy buffers, and a
-bounded error queue.
+flit and only one per flit, claims and writes only of owned buffers, extraction only of busy buffers, a
+bounded error queue, kept picks only of five-slot messages, kept beats within the keep of their image, the
+other classes behind the kept slots, and no flit choice earlier than the predicted one.
 
 ag_replay
 ---------
@@ -539,6 +541,10 @@ Ports
      - 1, 32
      - header of a received flit that passed every check, carried the up flag and arrived with the own up
        flag set
+   * - ``rx_ack_valid_i``
+     - in
+     - 1
+     - ``rx_hdr_i`` holds the header of a good flit with the up flag, whatever the own up flag
    * - ``rx_nak_valid_i``, ``rx_nak_seq_i``
      - in
      - 1, 8
@@ -570,6 +576,11 @@ Transmit side
 The state is N (``next_q``), O (``oldest_q``), the next flit to send (``send_q``, equal to N unless
 replaying), the sequence of the last restart with a guard timer, the replay timer and the restart count. Two
 32-entry flop tables hold the stream and coherence message counts of every stored flit.
+
+The ack fields of a header are used on ``rx_ack_valid_i``, so a die that has already dropped its up flag
+still takes the acks in the peer's last flits. At a peer reset the peer's first training message on the
+sideband can overtake those flits, and the acks must count until the cold link-up. A header nak restarts only
+with ``rx_hdr_valid_i``.
 
 Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
 in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with
@@ -872,6 +883,9 @@ of a code 0 to 11, no owed counter saturation. In ``ag_wrr`` a one-hot grant onl
 whenever there is a request. In ``ag_arb`` no store overflow, a pick only while the link is up and the message
 fits, the stage held until taken, one-hot ``tx_ready_o`` only with ``tx_valid_i``, queue heads of the right
 class and length, a data take only for a message longer than one slot, and a link message only with room.
+In deterministic mode ``ag_arb`` also asserts a kept pick only of a flagged stream head, a bank within its
+depth that holds a credit for every kept pick, no bank fill together with a round-robin pick, and one path at
+a time for the stream.
 
 Deterministic mode adds a share tier between the link message and the round robin, and a path around the
 stage. The tier keeps a bank of up to ``StreamBankDepth`` (4) stream credits of each kind, taken from the
@@ -942,7 +956,9 @@ keep their output FIFOs.
 
 Assertions: valid and data held on every output until taken, queue offers held and stable while not taken, no
 take from a queue in the cold start cycle, output room kept, abort beats only for an open packet, no
-acceptance while closed, received messages of the right class and length.
+acceptance while closed, received messages of the right class and length, a flagged beat accepted only with
+every deterministic condition of the cycle before, and never behind an older beat in the queue while the link
+is up.
 
 A stream beat takes its deterministic flag from ``CTRL.det_mode`` and its due time from bits 31:0 of the time
 counter plus ``DET_N``, both as they stand in its acceptance cycle. In deterministic mode ``s_axis_tready_o``
@@ -1013,6 +1029,12 @@ valid until it is taken, even if a slave's counter step moves ``time_i`` back be
 only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
 counter step.
 
+Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys synthesis of the unit alone (``synth``
+and ``abc -g`` to two-input gates, 2,546 flops) the longest path is 59 gates, from the FIFO read pointer
+through the due time multiplexer, the compare mapped as a ripple subtraction, the pop and the count of reads
+in flight to the ready flop. If the ASAP7 run shows it short of time, the compare of the next head can be
+registered one cycle ahead against ``time_i + 1``, with a guard for a counter step.
+
 Reading ahead
 ^^^^^^^^^^^^^
 
@@ -1068,9 +1090,9 @@ its reads in flight holds fewer than four beats. That cycle is the latest of thr
 
 An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
 acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
-of four cycles (leave, ready, read, push). The stream share of at most two beats per flit time is not needed
-for the bound. It keeps the average below one beat every two cycles at x16, so in steady traffic the FIFO
-seldom fills.
+of four cycles (leave, ready and read, arrival, head). The stream share of at most two beats per flit time is
+not needed for the bound. It limits the average to one beat every two cycles at x16, so in steady traffic the
+FIFO seldom fills.
 
 The bound starts at the first flagged message. Unflagged stream messages that still wait in the buffer when
 it is written are read ahead of it, so the first flagged beats after a change to deterministic mode can be

@@ -98,7 +98,8 @@ Port checks. Every cycle, on both dies:
   the lanes drive zero, the sideband is idle and ``irq_o`` is low;
 * stream and coherence inputs are not ready while the die's own lanes have carried no flit for more than
   eight cycles, except for the tail of a packet cut by a cold link-up;
-* ``time_o`` steps by one per cycle outside reset.
+* ``time_o`` reads zero in reset and steps by one per cycle outside it, except for the step a slave takes
+  after a sync (see Time sync tests).
 
 Debug plusargs: ``+verbose`` prints every change of link state seen by the poller, ``+apb_trace`` and
 ``+axis_trace`` print APB transfers and offered stream beats, and ``+keep_going`` lets a test run on after
@@ -256,9 +257,16 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - 311 to 316
      - x16, x8 and x4, each on a 3-cycle and a 41-cycle wire: 24 corrupted payload flits, and from the nak
        decision to the first resent word, both read on the sender's lanes as the specification's Replay start
-       section sets out, at most ``RTT.rtt`` plus 8 cycles. The case of a nak word waiting behind a control
-       flit cannot be forced while the link is up, because no die pings then
+       section sets out, at most ``RTT.rtt`` plus 8 cycles
      - worst case, the bound, the arrival of that word at the receiver
+   * - ``replay_hold_*``
+     - 331 to 336
+     - the same widths and wires, with the receiving die time master: 48 corrupted payload flits, each with a
+       ``CTRL.sync`` write timed so that the sync flit is between its stamp and its launch at the nak decision.
+       A sample counts as held when the wire shows the sync flit starting at or after the decision and the nak
+       word after it, later than in every sample without a control flit nearby. At least one held sample, and
+       every sample within ``RTT.rtt`` plus 8 cycles
+     - worst case of the held samples and of all, the bound, held and free samples, decision to nak word
    * - ``replay_wrap``
      - 321
      - corrupted flits placed so that the replay crosses sequence 255 to 0
@@ -415,11 +423,175 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
        write clears it
      - cycles to saturate
 
+Deterministic latency
+~~~~~~~~~~~~~~~~~~~~~
+
+Each direction has a latency checker (``dv/tb/ag_tb_det_check.sv``, instances ``u_det_ab`` and ``u_det_ba``)
+that belongs to the reference model. It watches the sending die's APB pins and keeps ``CTRL.det_mode``,
+``DET_N`` and ``STREAM_SHARE`` as the specification says they must be, so tests set them with ordinary register
+writes. A ``DET_N`` write is taken when it lies in 24 to 64 and is not below the ``TRAINED_MIN`` last read from
+that die, so a test reads ``TRAINED_MIN`` after each link-up before it writes ``DET_N``. A read of ``DET_N`` or
+``STREAM_SHARE`` that differs from the kept value is an error.
+
+For every beat accepted on the sending die's ``s_axis`` the checker stores its fields, the acceptance cycle, the
+mode and the ``DET_N`` in force, and the due time. A write that completes at the edge of an acceptance applies
+to the next beat. On the far ``m_axis`` the first cycle in which a beat shows ``TVALID`` must carry the next
+outstanding beat, flagged or not, with TDATA on kept bytes, TKEEP, TLAST, TID and TDEST intact. Abort beats
+are skipped. A flagged beat must first show exactly ``DET_N`` cycles after its acceptance. The checker also
+fails:
+
+* a flagged beat that shows early, in every case;
+* a late one, unless the test allowed late beats when it was accepted (die B's beats in flight when die A
+  retrains, since a retrain started by the peer is not delayed);
+* a flagged beat accepted in the ``old - new`` cycles after a write lowered ``DET_N``;
+* more flagged beats in any window of one flit time (4, 8 or 16 cycles) than the share in force.
+
+After a reset of either die, beats still outstanding may be lost, and a flagged one among them is judged by
+the receiving die's own counter rather than by cycles, because the slave may step its counter. At the end of
+every test ``CNT_LATE`` of each die must equal the late flagged beats seen on its ``m_axis``.
+
+Die A is time master in these tests. The PHY draw of skews, wire, reversal and dead lanes changes only while
+both dies send nothing, between leaving up for a register retrain and the pattern step, which waits for the
+sideband.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 24
+
+   * - Test
+     - Seeds
+     - Checks
+     - Figures
+   * - ``det_x16``, ``det_x8``, ``det_x4``
+     - 401 to 403
+     - use case one: 500 register retrains from die A under traffic, each with a new draw of per-lane skew (0
+       to 96 UI), wire delay (2 to 40 cycles), reversal and dead lanes that keep the width (x8 and x4 through
+       ``CTRL.max_width``). After each link-up and sync, ``TRAINED_MIN`` is read on both dies,
+       ``ERR_STATUS.det_min`` must match ``TRAINED_MIN > DET_N``, and writes of 23, 65 and ``TRAINED_MIN - 1``
+       must be refused with ``det_refused`` and the old value kept. N is then drawn from ``max(24,
+       TRAINED_MIN)`` to 64, or with a minimum above 64 every value from 24 to 64 must be refused. Die A
+       streams at full rate, die B streams at 15% and issues AXI reads and writes. Every flagged beat of die A
+       must be exact, and die A must stay in flit mode for ``DET_N`` cycles after its retrain request. Each
+       retrain carries 400 cycles of traffic after the sync (``+det_window=N``)
+     - trained minimum range, retrains that allowed deterministic mode and those above 64, wire range,
+       refusals, least retrain delay over ``DET_N``, latency histogram, AXI results, wall time
+   * - ``det_min_x16``, ``det_min_x8``, ``det_min_x4``
+     - 411 to 413
+     - review findings R3 and R4: the shortest wire, ``DET_N`` at ``max(24, TRAINED_MIN)``, die A's stream at
+       full rate beside its coherence responses and the R and B responses to die B's AXI reads and writes,
+       for six marker intervals of 4,096 cycles. In every window of 2,000 cycles at least one AXI R beat, one
+       B response and one coherence response must reach die B, at least four flit-mode markers must pass, and
+       every flagged beat must be exact within the share per flit time
+     - least R, B and coherence responses per window, markers, latency histogram, share peak
+   * - ``det_change``
+     - 421
+     - review finding R7 at x16: ``DET_N`` from 64 to the least allowed value and back, then 40 random steps
+       with the mode toggled every fourth step, all under traffic. ``STREAM_SHARE`` writes of 0 and 3 are
+       refused, 1 and 2 taken, and share 1 is held to one beat per flit time. Then retrains onto longer wires
+       (40, 30, 20, 12 cycles, first that fits) must raise ``TRAINED_MIN`` above ``DET_N``, set ``det_min``,
+       and keep ``STATUS.det_open`` low and nothing accepted for 2,000 cycles, until ``DET_N`` is written
+       with the new minimum and traffic is exact again
+     - least N, steps, toggles, lifting wire, trained minimum before and after, latency histogram
+
+Time sync tests
+~~~~~~~~~~~~~~~
+
+The time checker (``dv/tb/ag_tb_time.sv``, instance ``u_time``) samples ``time_o`` of both dies at the same
+falling clock edge, so both values belong to one cycle. It checks in every cycle:
+
+* Counting. A die reads zero in reset and counts by one per cycle from the fourth cycle after ``rst_ni``
+  rises. Any other change is a step. A step is allowed only on the die that receives syncs, and each step
+  must be matched by its own sync flit that the other die launched at most 400 cycles before it, as decoded
+  by the wire monitor. A step on the master, or one without a sync, is an error.
+* Agreement. Once a test has seen ``STATUS.synced`` on both dies it arms the checker, and from then on the
+  slave's counter minus the master's must equal the value the test predicts, in every cycle, through
+  retrains, until a die is reset.
+* Launch stamps. In the time tests, the stamp of every ping, echo, sync and acknowledge flit must equal the
+  sending die's counter in the cycle in which the flit's first word is on ``lane_tx_o``. The checker also
+  records where the last flit-mode marker fell: right before the first word, or one flit time earlier.
+* Acceptance. On a die in deterministic mode, ``s_axis_tready_o`` must stay low from the time the die's own
+  lanes stop carrying flits until the slave's acknowledge has launched, and on the master from the launch of
+  a sync until that acknowledge. A die whose peer has already left may still accept while it is up.
+  A ready seen high is judged once the acknowledge is decoded, and two cycles of slack are allowed.
+
+The specification promises equal counters when the delays of both directions are equal, so the time tests
+build a symmetric PHY: one wire delay, one skew per sending lane and one set of dead lanes for both
+directions. The tests predict zero there, which is stricter than the requirement of one cycle. With unequal
+wire delays ``d_ms`` (master to slave) and ``d_sm``, the receive stage adds the same amount ``c`` to both
+one-way delays, and ``RTT.one_way`` is half the lane round trip rounded down, so the slave lands at
+``floor((d_ms + d_sm) / 2) - d_ms`` from the master whatever ``c`` is. Each test resets the two dies 100 to
+2,100 cycles apart, so the counters differ until the first sync. The latency of flagged stream beats is
+checked by the deterministic latency checker (``ag_tb_det_check``), and the tests compare its late count
+with ``CNT_LATE`` of the receiving die. The PHY can corrupt the next control flit of one link operation, or
+the next payload flit whose slot 0 holds a given class. It reads both from logical lane 2 of the flit's
+first word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 56 22
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+     - Figures
+   * - ``time_retrain``
+     - 411
+     - use case two: 100 register retrains, each with a new wire delay of 8 to 40 cycles, new skews and 0
+       to 14 dead lanes, and the widest width drawn, so that lanes are repaired and the width falls to x8
+       and x4; counters equal in every cycle from the first sync on, width as expected after each training
+     - worst difference, trainings per width, counter difference before the first sync, longest wait for
+       synced
+   * - ``time_asym``
+     - 412
+     - seven trainings with the two wire delays 0 to 3 cycles apart, the offset after each sync as
+       predicted above
+     - delays and offsets per training
+   * - ``time_sync_crc``
+     - 413
+     - the first sync flit of the master corrupted: the slave must not step until the retry, launched 1,024
+       to 1,088 cycles after the first with the next tag, ``CNT_CRC`` of the slave is 1 and ``CNT_NAK`` 0;
+       then, with
+       both streams in deterministic mode, ``CTRL.sync`` with the acknowledge corrupted: the master stays
+       unsynced until the retry completes, the slave does not step again, ``CNT_CRC`` of the master is 1,
+       every flagged beat on time
+     - retry distance, unsynced cycles, beats on time
+   * - ``time_marker``
+     - 414
+     - R5: ``AM_INTERVAL`` of 1, one flit time plus 1, two flit times plus 1 or random up to three flit
+       times, at x16 or x8, changed while the lanes are off in six register retrains, with four
+       ``CTRL.sync`` per round and both streams in deterministic mode; at least one ping, echo, sync and
+       acknowledge flit with a marker right before it and one sync and acknowledge with a marker one flit
+       before, every stamp exact, counters equal, every flagged beat of the master on time and none of the
+       slave's early (its beats in flight at the master's retrain may come late)
+     - flits per marker position, intervals used
+   * - ``time_die_reset``
+     - 415
+     - R6: the slave and then the master reset with both streams in deterministic mode; acceptance closed
+       until the acknowledge after each cold link-up, no beat early or late, at least 200 beats on time
+       after each link-up, ``CNT_LATE`` zero
+     - the slave's steps, cycles with acceptance closed
+   * - ``time_lost_beat``
+     - 416
+     - R6: at the lowest ``DET_N`` of die A, one payload flit with stream beats lost and resent by replay,
+       then one lost with a CRC threshold of one on die B, so that die B retrains; every beat once and in
+       order, none early, at least one late, ``CNT_LATE`` equal to the late beats
+     - late beats per event, replays, retrains
+   * - ``time_ctrl_sync``
+     - 417
+     - ten ``CTRL.sync`` writes on the master with both streams in deterministic mode: synced falls and
+       rises again, one sync flit each, the slave never steps, every flagged beat on time; the same write on
+       the slave sends nothing and leaves it synced
+     - longest time from the write to synced again
+
+Flit-mode markers go out only before the first word of a flit, so a marker cannot fall inside a control
+flit. The R5 test places it right before the flit and one flit before it, both inside the span between
+stamping and launch.
+
 Limits
 ~~~~~~
 
-* Bit errors on used lanes, replay, deterministic latency and time sync are not tested yet.
-  ``time_o`` is checked to count cycles, which will need the sync step once time sync exists.
+* The time tests make the two directions differ only in wire delay. Unequal skews change the one-way delays
+  by an amount that the testbench cannot predict to the cycle, so they are not tested.
 * The monitor decodes the sending side only, so it sees no skew. Receive-side effects are seen through the
   model and the status registers.
 * At a warm retrain the model cannot tell queued transfers, which must not be lost, from those in flight, so
