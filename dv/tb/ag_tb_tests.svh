@@ -2,6 +2,8 @@
 localparam int unsigned CtrlLinkEn = 0;
 localparam int unsigned CtrlRetrain = 1;
 localparam int unsigned CtrlMaxWidthLsb = 2;
+localparam int unsigned CtrlTimeMaster = 5;
+localparam int unsigned CtrlSync = 6;
 localparam logic [31:0] CtrlEnables = 32'h0000_0700;  // AXI, stream and coherence enables
 localparam logic [31:0] CtrlReset = 32'h0000_0709;
 localparam int unsigned StatusStateLsb = 0;

@@ -86,8 +86,6 @@ TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 TB_KNOWN_FAIL := axi_s1:133
 TB_KNOWN_FAIL += det_x16:401 det_x8:402 det_x4:403 det_min_x16:411 det_min_x8:412 det_min_x4:413 det_change:421
 TB_KNOWN_FAIL += time_retrain:411 time_asym:412 time_marker:414 time_die_reset:415 time_lost_beat:416
-# seed 401 draws a wire with TRAINED_MIN 70, above the DET_N of 64 the test leaves, so acceptance stays closed
-TB_KNOWN_FAIL += time_sync:401
 
 # C++ files per compiler run. The planted-fault runs set 0, so that their compiler cache reuses every file
 # a fault leaves unchanged.
