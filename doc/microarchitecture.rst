@@ -1286,6 +1286,9 @@ same cycle. The next value is low when any of these holds in the current cycle:
   so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
   straight to ``ag_train``.
 * A control message is loading into the merge register, waits there or is in ``ag_flit`` before its launch.
+* ``tx_new_ok_i`` from ``ag_flit`` is low, so a replay holds new payload flits back. After a warm retrain the
+  flits sent before it go out again first, and a beat accepted behind them would be late. This also covers
+  the slave, whose acknowledge can leave between resent flits.
 
 The drain wait before a control flit counts closed cycles of ``det_open_q``, which are the cycles in which the
 stream port accepted nothing.
@@ -1293,10 +1296,10 @@ stream port accepted nothing.
 Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
 one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
-when synced and in deterministic mode and not below the trained minimum, closed after a setting write and after
-a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync, one role at a time
-in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced flags that clear
-after a link drop and the sync spacing.
+when synced and in deterministic mode and not below the trained minimum, closed after a setting write and
+after a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync,
+one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced
+flags that clear after a link drop and the sync spacing.
 
 Deterministic bounds
 ~~~~~~~~~~~~~~~~~~~~
