@@ -24,6 +24,7 @@ module mutant_proof
     input logic             replay_take_i,
 
     input logic      rx_hdr_valid_i,
+    input logic      rx_ack_valid_i,
     input flit_hdr_t rx_hdr_i,
 
     input logic            rx_nak_valid_i,
@@ -81,6 +82,7 @@ module mutant_proof
       .ack_seq_o          (gold_out.ack_seq),
       .rx_expected_seq_o  (gold_out.rx_expected_seq),
       .rx_hdr_valid_i     (rx_hdr_valid_i),
+      .rx_ack_valid_i     (rx_ack_valid_i),
       .rx_hdr_i           (rx_hdr_i),
       .rx_nak_valid_i     (rx_nak_valid_i),
       .rx_nak_seq_i       (rx_nak_seq_i),
@@ -123,6 +125,7 @@ module mutant_proof
       .ack_seq_o          (fault_out.ack_seq),
       .rx_expected_seq_o  (fault_out.rx_expected_seq),
       .rx_hdr_valid_i     (rx_hdr_valid_i),
+      .rx_ack_valid_i     (rx_ack_valid_i),
       .rx_hdr_i           (rx_hdr_i),
       .rx_nak_valid_i     (rx_nak_valid_i),
       .rx_nak_seq_i       (rx_nak_seq_i),
