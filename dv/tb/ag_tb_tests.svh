@@ -10,6 +10,10 @@ localparam logic [31:0] CtrlReset = 32'h0000_0709;
 localparam int unsigned StatusStateLsb = 0;
 localparam int unsigned StatusWidthLsb = 4;
 localparam int unsigned StatusReversed = 8;
+localparam int unsigned StatusSynced = 12;
+localparam int unsigned StatusDetOpen = 13;
+localparam int unsigned ErrDetRefused = 7;
+localparam int unsigned ErrDetMin = 8;
 localparam int unsigned AmIntervalDefault = 4096;
 
 // TEST STATE

@@ -1,10 +1,4 @@
 // DETERMINISTIC LATENCY
-localparam int unsigned DetCtrlMode = 4;
-localparam int unsigned DetCtrlMaster = 5;
-localparam int unsigned DetStatusSynced = 12;
-localparam int unsigned DetStatusOpen = 13;
-localparam int unsigned DetErrRefused = 7;
-localparam int unsigned DetErrMin = 8;
 localparam int unsigned DetRetrains = 500;
 localparam int unsigned DetProgressWindow = 2000;
 
@@ -20,8 +14,8 @@ real det_wall_start;
 function automatic logic [31:0] det_ctrl(input int unsigned die, input bit link_en, input bit retrain);
   logic [31:0] value;
   value = ctrl_value(link_en, (die == DieA) ? det_width : WIDTH_X16, retrain);
-  value[DetCtrlMode] = det_on[die];
-  value[DetCtrlMaster] = (die == DieA);
+  value[CtrlDetMode] = det_on[die];
+  value[CtrlTimeMaster] = (die == DieA);
   return value;
 endfunction
 
@@ -60,7 +54,7 @@ function automatic void det_set_wire(input int unsigned wire_cycles);
 endfunction
 
 function automatic bit det_synced(input int unsigned die);
-  return link_up(die) && status_value[die][DetStatusSynced];
+  return link_up(die) && status_value[die][StatusSynced];
 endfunction
 
 task automatic det_wait_synced(input longint unsigned limit);
@@ -100,7 +94,7 @@ task automatic det_bring_up(input width_e width, input int wire_cycles);
   check_link_shape(width_lanes(width));
   for (int d = 0; d < NumDies; d++) begin
     reg_read(d, RegStatus, data);
-    if (data[DetStatusOpen])
+    if (data[StatusDetOpen])
       tb_error($sformatf("die %s: STATUS.det_open set in reliable mode (%08h)", die_name(d), data));
   end
   u_det_ab.flit_cycles = 32'(width_cycles(width));
@@ -118,10 +112,10 @@ task automatic det_refuse(input int unsigned die, input int unsigned value);
     tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d must be refused, DET_N reads %0d, held %0d",
                        die_name(die), value, det_tm[die], data, det_n_set[die]));
   reg_read(die, RegErrStatus, data);
-  if (!data[DetErrRefused])
+  if (!data[ErrDetRefused])
     tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d left ERR_STATUS.det_refused clear",
                        die_name(die), value, det_tm[die]));
-  reg_write(die, RegErrStatus, 32'(1) << DetErrRefused);
+  reg_write(die, RegErrStatus, 32'(1) << ErrDetRefused);
   det_refusals++;
 endtask
 
@@ -133,7 +127,7 @@ task automatic det_accept(input int unsigned die, input int unsigned value);
     tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d must be taken, DET_N reads %0d", die_name(die),
                        value, det_tm[die], data));
   reg_read(die, RegErrStatus, data);
-  if (data[DetErrRefused])
+  if (data[ErrDetRefused])
     tb_error($sformatf("die %s: DET_N write of %0d with TRAINED_MIN %0d set ERR_STATUS.det_refused", die_name(die),
                        value, det_tm[die]));
   det_n_set[die] = value;
@@ -149,10 +143,10 @@ task automatic det_share(input int unsigned die, input int unsigned value, input
     tb_error($sformatf("die %s: STREAM_SHARE reads %0d after a write of %0d, expected %0d", die_name(die), data,
                        value, taken ? 32'(value) : held));
   reg_read(die, RegErrStatus, data);
-  if (data[DetErrRefused] == taken)
+  if (data[ErrDetRefused] == taken)
     tb_error($sformatf("die %s: STREAM_SHARE write of %0d gives ERR_STATUS.det_refused %0b", die_name(die), value,
-                       data[DetErrRefused]));
-  reg_write(die, RegErrStatus, 32'(1) << DetErrRefused);
+                       data[ErrDetRefused]));
+  reg_write(die, RegErrStatus, 32'(1) << ErrDetRefused);
 endtask
 
 // After a link-up: TRAINED_MIN, the det_min event, refusals below the minimum and outside 24 to 64, then an N
@@ -163,13 +157,13 @@ task automatic det_program(input int unsigned die, input bit refusals, input bit
   reg_read(die, RegTrainedMin, data);
   det_tm[die] = longint'(data);
   reg_read(die, RegErrStatus, data);
-  if (data[DetErrMin] !== (det_tm[die] > longint'(det_n_set[die])))
+  if (data[ErrDetMin] !== (det_tm[die] > longint'(det_n_set[die])))
     tb_error($sformatf("die %s: link-up with TRAINED_MIN %0d and DET_N %0d gives ERR_STATUS.det_min %0b",
-                       die_name(die), det_tm[die], det_n_set[die], data[DetErrMin]));
-  reg_write(die, RegErrStatus, (32'(1) << DetErrMin) | (32'(1) << DetErrRefused));
+                       die_name(die), det_tm[die], det_n_set[die], data[ErrDetMin]));
+  reg_write(die, RegErrStatus, (32'(1) << ErrDetMin) | (32'(1) << ErrDetRefused));
   if (det_on[die] && det_tm[die] > longint'(det_n_set[die])) begin
     reg_read(die, RegStatus, data);
-    if (data[DetStatusOpen])
+    if (data[StatusDetOpen])
       tb_error($sformatf("die %s: STATUS.det_open set with DET_N %0d below TRAINED_MIN %0d", die_name(die),
                          det_n_set[die], det_tm[die]));
   end
@@ -196,7 +190,7 @@ task automatic det_open_check(input int unsigned die);
   logic [31:0] data;
   repeat (int'(DetNMax) - int'(DetNMin) + 20) @(posedge clk);
   reg_read(die, RegStatus, data);
-  if (det_on[die] && !data[DetStatusOpen])
+  if (det_on[die] && !data[StatusDetOpen])
     tb_error($sformatf("die %s: STATUS.det_open clear with DET_N %0d, TRAINED_MIN %0d and the link synced (%08h)",
                        die_name(die), det_n_set[die], det_tm[die], data));
 endtask
@@ -466,10 +460,10 @@ task automatic test_det_change();
     reg_read(DieA, RegTrainedMin, data);
     det_tm[DieA] = longint'(data);
     reg_read(DieA, RegErrStatus, data);
-    if (data[DetErrMin] !== (det_tm[DieA] > longint'(det_n_set[DieA])))
+    if (data[ErrDetMin] !== (det_tm[DieA] > longint'(det_n_set[DieA])))
       tb_error($sformatf("die A: link-up with TRAINED_MIN %0d and DET_N %0d gives ERR_STATUS.det_min %0b",
-                         det_tm[DieA], det_n_set[DieA], data[DetErrMin]));
-    reg_write(DieA, RegErrStatus, 32'(1) << DetErrMin);
+                         det_tm[DieA], det_n_set[DieA], data[ErrDetMin]));
+    reg_write(DieA, RegErrStatus, 32'(1) << ErrDetMin);
     if (det_tm[DieA] <= longint'(det_n_set[DieA])) begin
       tb_error($sformatf("a %0d-cycle wire left TRAINED_MIN at %0d, not above DET_N %0d", wires[i], det_tm[DieA],
                          det_n_set[DieA]));
@@ -480,7 +474,7 @@ task automatic test_det_change();
     flagged = u_det_ab.accepted_flagged;
     repeat (2000) @(posedge clk);
     reg_read(DieA, RegStatus, data);
-    if (data[DetStatusOpen])
+    if (data[StatusDetOpen])
       tb_error($sformatf("die A: STATUS.det_open set with DET_N %0d below TRAINED_MIN %0d", det_n_set[DieA],
                          det_tm[DieA]));
     if (u_det_ab.accepted_flagged != flagged)

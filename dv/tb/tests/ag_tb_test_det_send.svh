@@ -1,7 +1,3 @@
-localparam int unsigned SendCtrlDetMode = 4;
-localparam int unsigned SendCtrlTimeMaster = 5;
-localparam int unsigned SendCtrlSync = 6;
-localparam int unsigned SendStatusDetOpen = 13;
 localparam int unsigned DetSendCycles = 6000;
 
 task automatic det_send_wait_open(input longint unsigned limit);
@@ -9,11 +5,11 @@ task automatic det_send_wait_open(input longint unsigned limit);
   longint unsigned start;
   start = cycle;
   value = '0;
-  while (!value[SendStatusDetOpen] && cycle - start < limit) begin
+  while (!value[StatusDetOpen] && cycle - start < limit) begin
     repeat (50) @(posedge clk);
     reg_read(DieA, RegStatus, value);
   end
-  if (!value[SendStatusDetOpen])
+  if (!value[StatusDetOpen])
     tb_error($sformatf("die A: STATUS.det_open still clear %0d cycles after det_mode (%08h)", limit, value));
 endtask
 
@@ -74,12 +70,12 @@ task automatic test_det_send(input width_e width, input int unsigned wire_cycles
   reg_write(DieA, RegDetN, n);
   reg_write(DieA, RegStreamShare, share);
   ctrl = ctrl_value(1'b1, width, 1'b0);
-  ctrl[SendCtrlTimeMaster] = 1'b1;
-  ctrl[SendCtrlDetMode] = 1'b1;
+  ctrl[CtrlTimeMaster] = 1'b1;
+  ctrl[CtrlDetMode] = 1'b1;
   reg_write(DieA, RegCtrl, ctrl);
-  ctrl[SendCtrlSync] = 1'b1;
+  ctrl[CtrlSync] = 1'b1;
   reg_write(DieA, RegCtrl, ctrl);
-  ctrl[SendCtrlSync] = 1'b0;
+  ctrl[CtrlSync] = 1'b0;
   det_send_wait_open(20000);
 
   // Every beat accepted from here on is matched with its message on die B's rx_msg_o, in order.
@@ -137,7 +133,7 @@ task automatic test_det_send(input width_e width, input int unsigned wire_cycles
     tb_error($sformatf("A>B: coherence %.3f messages per cycle beside the stream, floor %.3f", others_rate, coh_floor));
 
   // back to reliable mode and drain
-  ctrl[SendCtrlDetMode] = 1'b0;
+  ctrl[CtrlDetMode] = 1'b0;
   reg_write(DieA, RegCtrl, ctrl);
   drain(40000);
   health_check(1);

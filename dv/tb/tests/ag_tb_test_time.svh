@@ -1,8 +1,4 @@
-// REGISTER FIELDS
-localparam int unsigned TimeCtrlDet = 4;
-localparam int unsigned TimeCtrlMaster = 5;
-localparam int unsigned TimeCtrlSync = 6;
-localparam int unsigned TimeStatusSynced = 12;
+// LINK MESSAGE OPERATIONS
 localparam int unsigned OpPing = 1;
 localparam int unsigned OpEcho = 2;
 localparam int unsigned OpSync = 3;
@@ -19,9 +15,9 @@ function automatic logic [31:0] time_ctrl(input int unsigned die, input bit link
                                           input bit sync);
   logic [31:0] value;
   value = ctrl_value(link_en, time_width[die], retrain);
-  value[TimeCtrlDet] = time_det[die];
-  value[TimeCtrlMaster] = int'(die) == time_master;
-  value[TimeCtrlSync] = sync;
+  value[CtrlDetMode] = time_det[die];
+  value[CtrlTimeMaster] = int'(die) == time_master;
+  value[CtrlSync] = sync;
   return value;
 endfunction
 
@@ -102,7 +98,7 @@ task automatic time_reset(input int master, input width_e max_width, input int u
 endtask
 
 function automatic bit synced_seen(input int unsigned die);
-  return link_up(die) && status_value[die][TimeStatusSynced];
+  return link_up(die) && status_value[die][StatusSynced];
 endfunction
 
 task automatic wait_both_synced(input longint unsigned limit);
@@ -357,11 +353,11 @@ task automatic test_time_sync_crc();
   reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
   start = cycle;
   value = '1;
-  while (value[TimeStatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
-  if (value[TimeStatusSynced]) tb_error("STATUS.synced of the master still set 2000 cycles after CTRL.sync");
-  while (!value[TimeStatusSynced] && cycle - start < 6000) reg_read(master, RegStatus, value);
+  while (value[StatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
+  if (value[StatusSynced]) tb_error("STATUS.synced of the master still set 2000 cycles after CTRL.sync");
+  while (!value[StatusSynced] && cycle - start < 6000) reg_read(master, RegStatus, value);
   unsynced = cycle - start;
-  if (!value[TimeStatusSynced]) tb_error("STATUS.synced of the master not set again after the sync retry");
+  if (!value[StatusSynced]) tb_error("STATUS.synced of the master not set again after the sync retry");
   if (unsynced < longint'(SyncRetry))
     tb_error($sformatf("the master was synced again %0d cycles after CTRL.sync although the acknowledge was lost",
                        unsynced));
@@ -595,17 +591,17 @@ task automatic test_time_ctrl_sync(input int unsigned syncs);
   if (u_time.ctrl_seen[master][OpSync] + u_time.ctrl_seen[slave][OpSync] != sent)
     tb_error("a sync was sent after CTRL.sync was written on the slave");
   reg_read(slave, RegStatus, value);
-  if (!value[TimeStatusSynced]) tb_error("STATUS.synced of the slave cleared by CTRL.sync on the slave");
+  if (!value[StatusSynced]) tb_error("STATUS.synced of the slave cleared by CTRL.sync on the slave");
 
   for (int s = 0; s < syncs; s++) begin
     sent = u_time.ctrl_seen[master][OpSync];
     reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
     start = cycle;
     value = '1;
-    while (value[TimeStatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
-    if (value[TimeStatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not cleared", s));
-    while (!value[TimeStatusSynced] && cycle - start < 4000) reg_read(master, RegStatus, value);
-    if (!value[TimeStatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not set again", s));
+    while (value[StatusSynced] && cycle - start < 2000) reg_read(master, RegStatus, value);
+    if (value[StatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not cleared", s));
+    while (!value[StatusSynced] && cycle - start < 4000) reg_read(master, RegStatus, value);
+    if (!value[StatusSynced]) tb_error($sformatf("sync %0d: STATUS.synced of the master not set again", s));
     if (cycle - start > down_worst) down_worst = cycle - start;
     if (u_time.ctrl_seen[master][OpSync] != sent + 1)
       tb_error($sformatf("sync %0d: %0d sync flits after one CTRL.sync", s, u_time.ctrl_seen[master][OpSync] - sent));

@@ -1,10 +1,4 @@
 // TIME SYNC HELPERS
-localparam int unsigned UnitCtrlTimeMaster = 5;
-localparam int unsigned UnitCtrlSync = 6;
-localparam int unsigned UnitStatusSynced = 12;
-localparam int unsigned UnitStatusDetOpen = 13;
-localparam int unsigned UnitCtrlDetMode = 4;
-localparam int unsigned UnitErrDetRefused = 7;
 
 function automatic longint unsigned unit_time_gap();
   logic [StampW-1:0] a;
@@ -19,8 +13,8 @@ task automatic unit_wait_synced(input int unsigned die, input longint unsigned l
   longint unsigned start;
   start = cycle;
   value = '0;
-  while (!value[UnitStatusSynced] && cycle - start < limit) reg_read(die, RegStatus, value);
-  if (!value[UnitStatusSynced])
+  while (!value[StatusSynced] && cycle - start < limit) reg_read(die, RegStatus, value);
+  if (!value[StatusSynced])
     tb_error($sformatf("die %s: STATUS.synced not set %0d cycles %s", die_name(die), limit, when));
 endtask
 
@@ -54,16 +48,16 @@ endtask
 task automatic unit_det_write(input int unsigned die, input logic [11:0] addr, input logic [31:0] data,
                                input bit accept, input logic [31:0] expect_value);
   logic [31:0] value;
-  reg_write(die, RegErrStatus, 32'h1 << UnitErrDetRefused);
+  reg_write(die, RegErrStatus, 32'h1 << ErrDetRefused);
   reg_write(die, addr, data);
   reg_read(die, addr, value);
   if (value != expect_value)
     tb_error($sformatf("die %s: register %03h reads %0d after writing %0d, expected %0d", die_name(die), addr, value,
                        data, expect_value));
   reg_read(die, RegErrStatus, value);
-  if (value[UnitErrDetRefused] == accept)
+  if (value[ErrDetRefused] == accept)
     tb_error($sformatf("die %s: ERR_STATUS.det_refused %0b after writing %0d to %03h", die_name(die),
-                       value[UnitErrDetRefused], data, addr));
+                       value[ErrDetRefused], data, addr));
 endtask
 
 task automatic unit_det_writes(input int unsigned die);
@@ -98,7 +92,7 @@ task automatic test_time_sync();
   draw_phy(1'b0, 0, 1'b0);
   for (int p = 0; p < NumLanes; p++) u_phy.skew[1][p] = u_phy.skew[0][p];
   ctrl_master = CtrlReset;
-  ctrl_master[UnitCtrlTimeMaster] = 1'b1;
+  ctrl_master[CtrlTimeMaster] = 1'b1;
 
   // The port check that time_o counts by one would fire at the slave's step, so it is off from the
   // release of the later reset until both dies report synced.
@@ -117,20 +111,20 @@ task automatic test_time_sync();
 
   // CTRL.sync on the master: synced drops when the new sync goes out and returns with its acknowledge. The
   // slave stays synced and its step is zero, so the port check stays on.
-  reg_write(DieA, RegCtrl, ctrl_master | (32'h1 << UnitCtrlSync));
+  reg_write(DieA, RegCtrl, ctrl_master | (32'h1 << CtrlSync));
   start = cycle;
   dropped = 0;
   reads = 0;
   value = '0;
-  while (cycle - start < 5000 && !(dropped && value[UnitStatusSynced])) begin
+  while (cycle - start < 5000 && !(dropped && value[StatusSynced])) begin
     reg_read(DieA, RegStatus, value);
     reads++;
-    if (!value[UnitStatusSynced]) dropped = 1;
+    if (!value[StatusSynced]) dropped = 1;
   end
   if (!dropped) tb_error("master STATUS.synced did not drop after CTRL.sync");
-  if (!value[UnitStatusSynced]) tb_error("master STATUS.synced not back 5000 cycles after CTRL.sync");
+  if (!value[StatusSynced]) tb_error("master STATUS.synced not back 5000 cycles after CTRL.sync");
   reg_read(DieB, RegStatus, value);
-  if (!value[UnitStatusSynced]) tb_error("slave STATUS.synced cleared by the master's CTRL.sync");
+  if (!value[StatusSynced]) tb_error("slave STATUS.synced cleared by the master's CTRL.sync");
   reg_read(DieA, RegCtrl, value);
   if (value != ctrl_master) tb_error($sformatf("CTRL reads %08h after CTRL.sync, expected %08h", value, ctrl_master));
   unit_time_agree("after CTRL.sync");
@@ -143,33 +137,33 @@ task automatic test_time_sync();
   for (int d = 0; d < NumDies; d++) begin
     reg_read(d, RegTrainedMin, trained_min[d]);
     value = (d == DieA) ? ctrl_master : CtrlReset;
-    value[UnitCtrlDetMode] = 1'b1;
+    value[CtrlDetMode] = 1'b1;
     reg_write(d, RegCtrl, value);
   end
   for (int d = 0; d < NumDies; d++) begin
     if (trained_min[d] <= 64) begin
-      unit_wait_status(d, UnitStatusDetOpen, 1'b1, 2000, "after det_mode was set");
+      unit_wait_status(d, StatusDetOpen, 1'b1, 2000, "after det_mode was set");
     end else begin
       repeat (2000) @(posedge clk);
-      unit_wait_status(d, UnitStatusDetOpen, 1'b0, 1, "with DET_N below TRAINED_MIN");
+      unit_wait_status(d, StatusDetOpen, 1'b0, 1, "with DET_N below TRAINED_MIN");
     end
   end
   if (trained_min[DieA] <= 64) begin
     value = ctrl_master;
-    value[UnitCtrlDetMode] = 1'b1;
-    reg_write(DieA, RegCtrl, value | (32'h1 << UnitCtrlSync));
-    unit_wait_status(DieA, UnitStatusDetOpen, 1'b0, 200, "on the master after CTRL.sync");
-    unit_wait_status(DieA, UnitStatusDetOpen, 1'b1, 5000, "on the master after the sync exchange");
+    value[CtrlDetMode] = 1'b1;
+    reg_write(DieA, RegCtrl, value | (32'h1 << CtrlSync));
+    unit_wait_status(DieA, StatusDetOpen, 1'b0, 200, "on the master after CTRL.sync");
+    unit_wait_status(DieA, StatusDetOpen, 1'b1, 5000, "on the master after the sync exchange");
   end
   for (int d = 0; d < NumDies; d++) reg_write(d, RegCtrl, (d == DieA) ? ctrl_master : CtrlReset);
-  for (int d = 0; d < NumDies; d++) unit_wait_status(d, UnitStatusDetOpen, 1'b0, 200, "after det_mode was cleared");
+  for (int d = 0; d < NumDies; d++) unit_wait_status(d, StatusDetOpen, 1'b0, 200, "after det_mode was cleared");
   unit_time_agree("after the deterministic-mode sync");
 
   // CTRL.sync on the slave has no effect
-  reg_write(DieB, RegCtrl, CtrlReset | (32'h1 << UnitCtrlSync));
+  reg_write(DieB, RegCtrl, CtrlReset | (32'h1 << CtrlSync));
   repeat (2000) @(posedge clk);
   reg_read(DieA, RegStatus, value);
-  if (!value[UnitStatusSynced]) tb_error("master STATUS.synced cleared by CTRL.sync on the slave");
+  if (!value[StatusSynced]) tb_error("master STATUS.synced cleared by CTRL.sync on the slave");
 
   // a reset of the master puts the slave ahead, so it steps back
   reset_die(DieA, 16);
