@@ -37,11 +37,13 @@ task automatic det_draw_phy(input int wire_cycles);
     lane = $urandom % NumLanes;
     dead_mask[lane] = 1'b1;
   end
+  // one skew per lane, the same both ways
+  for (int p = 0; p < NumLanes; p++) u_phy.skew[0][p] = $urandom % 97;
   for (int d = 0; d < NumDirs; d++) begin
     u_phy.wire_delay[d] = wire_delay;
     u_phy.reverse[d] = reversed;
     for (int p = 0; p < NumLanes; p++) begin
-      u_phy.skew[d][p] = $urandom % 97;
+      u_phy.skew[d][p] = u_phy.skew[0][p];
       u_phy.dead[d][p] = dead_mask[p];
     end
   end
