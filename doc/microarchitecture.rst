@@ -126,7 +126,7 @@ Receive
      - lane word registered per physical lane
      -
    * - window
-     - previous and current word as a 64-bit window, all 32 offsets compared
+     - previous and current word as a 64-bit window, 32 offsets starting at bits 1 to 32 compared
      -
    * - align
      - aligned word at the locked offset
@@ -147,8 +147,16 @@ Receive
 Alignment compares the 32 offsets in parallel and picks the lowest hit with a prefix-OR tree. An offset locks
 when it hits again exactly 32 words later in pattern mode, 16 words later in align mode, or at any distance in
 flit mode. The offset is kept across the change from align to flit mode, and any other mode change drops it.
+
 We checked with a bit-level model that the align stream (marker and 15 scrambled words, all 16 logical lanes,
 all 128 counts) and the pattern stream (all 18 lanes) hit only at the true word boundary.
+
+Offset o takes the word that starts at bit o + 1 of the window, so a word that arrives whole on a word
+boundary is taken from the current word and not from the previous one. The last bit of every aligned word
+thus reaches ``word_o`` three cycles after it was on ``lane_i``, and a lane with a skew of s UI adds
+ceil(s / 32) cycles to the lane delay, the same as the wire itself. With offsets at bits 0 to 31, skews of 0,
+32, 64 and 96 UI added one more cycle, so two directions with equal wire delays but different skews on the
+latest lane could differ by a cycle and leave an odd lane round trip.
 
 The pattern checker starts at the first aligned word of a lane, which gives the lane number heard. From then
 on position 0 of every 32-word block is compared with the pattern word and positions 1 to 31 with the
@@ -160,6 +168,11 @@ sets the start count to C + 1. Each lane starts writing at its own marker with t
 buffer holds the same marker. One cycle after the last lane has started, all buffers are read together, and
 from then on each is written and read every cycle. A lane that starts more than seven cycles after the first
 restarts the deskew on the next marker.
+
+From ``tx_flit_launch_o`` to ``rx_flit_arrive_o`` the delay is a fixed number of cycles plus the wire plus
+ceil(s / 32) for the latest active lane, for every width, lane map, reversal and set of dead lanes.
+``make test-unit-lane`` (delay test) measures 8 + ceil(s / 32) cycles through the bench link model, which
+registers each word once, for latest-lane skews of 0 to 96 UI.
 
 After the release, the start marker and the next two markers must be right on every active lane, and the
 third raises ``rx_locked_o``. A wrong marker or a marker loss before that restarts the deskew. The lock then
@@ -182,7 +195,8 @@ Assertions: one beat per ready in flit mode, start of flit on every fourth beat,
 ``LaneTxLat`` cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker
 together, no gap in the flit word stream, a data word with the flit start after every flit-mode marker, no
 deskew overflow or underflow, the first released word is the start marker, one-to-one lane maps, offset held
-once locked, one word class per cycle after the vote, and known values on ready, lock and lane outputs.
+once locked, the newest bits of an aligned word three cycles after they entered, one word class per cycle
+after the vote, and known values on ready, lock and lane outputs.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
 register-to-register path is 29 two-input gates in ``ag_lane_tx`` (marker interval compare), 27 in

@@ -40,12 +40,15 @@ module ag_lane_rx
   assign window = {in_q, prev_q};
 
   // OFFSET SEARCH, ALL 32 IN PARALLEL
+  // Offset o takes the word that starts at bit o + 1 of the window, so that a word which arrived whole is
+  // taken from in_q rather than a cycle later from prev_q. The lane delay then grows as ceil(s / 32) cycles
+  // with a skew of s UI, as the wire itself does.
   always_comb begin
     for (int o = 0; o < Offsets; o++) begin
       ctrl_word_t candidate;
       logic       pattern_hit;
       logic       marker_hit;
-      candidate = window[o+:LaneW];
+      candidate = window[o+1+:LaneW];
       pattern_hit = (candidate.code == CodePattern) && (candidate.check == ~candidate.field) &&
                     (candidate.field < 8'(NumLanes));
       marker_hit = (candidate.code == CodeMarker) && (candidate.field == 8'(expect_lane_i));
@@ -144,7 +147,7 @@ module ag_lane_rx
       state_q  <= state_d;
       offset_q <= offset_d;
       gap_q    <= gap_d;
-      word_q   <= window_q[{1'b0, offset_q}+:LaneW];
+      word_q   <= window_q[{1'b0, offset_q}+(OffsetW+1)'(1)+:LaneW];
     end
   end
 
@@ -219,6 +222,15 @@ module ag_lane_rx
   // ASSERTIONS
   `AG_ASSERT(RxLockedOnHit, (state_q == AL_WAIT) && (state_d == AL_LOCKED) |-> match_q[offset_q])
   `AG_ASSERT(RxOffsetHeld, (state_q == AL_LOCKED) && !restart_i |=> $stable(offset_q))
+`ifndef SYNTHESIS
+  // the newest bits of an aligned word left lane_i exactly three cycles earlier at every offset
+  logic [LaneW-1:0] newest_mask;
+  logic [LaneW-1:0] newest_bits;
+  assign newest_mask = (LaneW'(2) << offset_q) - LaneW'(1);
+  assign newest_bits = word_o >> (OffsetW'(LaneW - 1) - offset_q);
+  `AG_ASSERT(RxWordLatency, aligned_o && $past(aligned_o) |-> newest_bits == ($past(prev_q)
+                            & newest_mask))
+`endif
   `AG_ASSERT(RxFirstWordIsHit,
              lock_edge && (mode_i == LANE_PATTERN) |-> word_q[31:16] == CodePattern)
   `AG_ASSERT_KNOWN(RxAlignedKnown, aligned_o)
