@@ -1149,6 +1149,49 @@ module ag_lane_tb;
     );
   endtask
 
+  // Flit launch to arrival is a fixed base plus the whole cycles by which the latest active lane holds back
+  // the last bit of a word, whatever the width, reversal, dead lanes and skew of the other lanes.
+  task automatic test_delay(output string figures);
+    int unsigned lock_cycles;
+    int unsigned latest[12] = '{0, 1, 31, 32, 33, 63, 64, 65, 95, 96, 96, 32};
+    width_e      widths[3] = '{WIDTH_X16, WIDTH_X8, WIDTH_X4};
+    width_e      phase_width;
+    logic        reverse;
+    int unsigned active[$];
+    int unsigned words;
+    int          base;
+    string       seen;
+    base = -1;
+    seen = "";
+    am_interval <= 16'd128;
+    foreach (latest[i]) begin
+      phase_width = widths[i%3];
+      reverse = 1'(rand32());
+      dead = random_dead(rand32() % (NumLanes - width_lanes(phase_width) + 1));
+
+      // the active lanes are the first good ones, as set_maps takes them
+      active.delete();
+      for (int p = 0; p < NumLanes; p++)
+        if (!dead[p] && active.size() < width_lanes(phase_width)) active.push_back(p);
+      random_skew(0, latest[i]);
+      skew[active[rand32()%active.size()]] = latest[i];
+
+      link_phase(phase_width, reverse, 2000, lock_cycles);
+      words = (latest[i] + LaneW - 1) / LaneW;
+      seen = {seen, $sformatf(" x%0d/%0d/%0dUI:%0d", width_lanes(phase_width), reverse, latest[i], lane_delay)};
+      if (lane_delay < 0) begin
+        fail($sformatf("no flit arrived at x%0d with a latest skew of %0d UI", width_lanes(phase_width),
+                       latest[i]));
+      end else if (base < 0) begin
+        base = lane_delay - int'(words);
+      end else if (lane_delay - int'(words) != base) begin
+        fail($sformatf("launch to arrival %0d cycles at x%0d reversed %0b dead %b, latest skew %0d UI, expected %0d",
+                       lane_delay, width_lanes(phase_width), reverse, dead, latest[i], base + int'(words)));
+      end
+    end
+    figures = $sformatf("base=%0d delays%s", base, seen);
+  endtask
+
   task automatic test_marker_err(output string figures);
     int unsigned lock_cycles;
     int unsigned bad_lane;
@@ -1421,6 +1464,7 @@ module ag_lane_tb;
       "reset": test_reset(figures);
       "marker_loss": test_marker_loss(figures);
       "lock_restart": test_lock_restart(figures);
+      "delay": test_delay(figures);
       default: begin
         fail($sformatf("unknown test %s", test_name));
         figures = "";
