@@ -446,6 +446,9 @@ class ag_tb_tests;
   // deterministic sending side
   `include "tests/ag_tb_test_det_send.svh"
 
+  // lane delay
+  `include "tests/ag_tb_test_lane_delay.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -567,6 +570,11 @@ class ag_tb_tests;
       "det_send_x8":     test_det_send(WIDTH_X8, 20, 2);
       "det_send_x4":     test_det_send(WIDTH_X4, 1, 2);
       "det_send_share1": test_det_send(WIDTH_X16, 10, 1);
+
+      // lane delay
+      "lane_delay_x16":  test_lane_delay(WIDTH_X16);
+      "lane_delay_x8":   test_lane_delay(WIDTH_X8);
+      "lane_delay_x4":   test_lane_delay(WIDTH_X4);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase
