@@ -1,12 +1,15 @@
 Verification
 ============
 
-The block is verified by two unit testbenches, a top-level testbench with two dies, a transaction-level
-reference model, planted faults and two Murphi models of the replay protocol. The testbenches and the reference
-model were written from the interface specification and the unit contracts, without reading the RTL bodies.
-Expected values come from the reference model or from zlib, never from the design. Every test runs from a
-random initial state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed
-seed, with the RTL assertions on, and prints one ``PASS`` or ``FAIL`` line with its figures.
+The block is verified by four unit testbenches (``ag_lane``, ``ag_rxbuf``, ``ag_replay`` and the stream
+release), a top-level testbench with two dies, a transaction-level reference model, planted faults and two
+Murphi models of the replay protocol. The testbenches and the reference model were written from the interface
+specification and the unit contracts, without reading the RTL bodies, except for the stream release bench, the
+directed tests ``time_sync``, ``det_send_*`` and ``replay_hold_*``, and the tests added to kill planted faults,
+which were written from the specification's rules by designers who had read the RTL. Expected values come from
+the reference model or from zlib, never from the design. Every test runs from a random initial state
+(``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed seed, with the RTL
+assertions on, and prints one ``PASS`` or ``FAIL`` line with its figures.
 
 Top-level testbench
 -------------------
@@ -467,14 +470,16 @@ sideband.
      - use case one: 500 register retrains from die A under traffic, each with a new draw of per-lane skew (0
        to 96 UI), wire delay (2 to 40 cycles), reversal and dead lanes that keep the width (x8 and x4 through
        ``CTRL.max_width``). After each link-up and sync, ``TRAINED_MIN`` is read on both dies,
-       ``ERR_STATUS.det_min`` must match ``TRAINED_MIN > DET_N``, and writes of 23, 65 and ``TRAINED_MIN - 1``
-       must be refused with ``det_refused`` and the old value kept. N is then drawn from ``max(24,
+       ``ERR_STATUS.det_min`` must match ``TRAINED_MIN > DET_N``, and writes of 23, 65 and, where it lies in 24
+       to 64, ``TRAINED_MIN - 1`` must be refused with ``det_refused`` and the old value kept. N is then drawn from ``max(24,
        TRAINED_MIN)`` to 64, or with a minimum above 64 every value from 24 to 64 must be refused. Die A
        streams at full rate, die B streams at 15% and issues AXI reads and writes. Every flagged beat of die A
-       must be exact, and die A must stay in flit mode for ``DET_N`` cycles after its retrain request. Each
-       retrain carries 400 cycles of traffic after the sync (``+det_window=N``)
-     - trained minimum range, retrains that allowed deterministic mode and those above 64, wire range,
-       refusals, least retrain delay over ``DET_N``, latency histogram, AXI results, wall time
+       must be exact, and while its acceptance was open die A must stay in flit mode for ``DET_N`` cycles after
+       its retrain request (two cycles of slack for the monitor). Each retrain carries 400 cycles of traffic
+       after the sync (``+det_window=N``), and ``+verbose`` prints one line per retrain
+     - trained minimum range and histogram, retrains that allowed deterministic mode and those above 64, wire
+       range, retrains with an odd lane round trip, refusals, least retrain delay over ``DET_N``, latency
+       histogram, AXI results, wall time
    * - ``det_min_x16``, ``det_min_x8``, ``det_min_x4``
      - 411 to 413
      - review findings R3 and R4: the shortest wire, ``DET_N`` at ``max(24, TRAINED_MIN)``, die A's stream at
@@ -810,13 +815,16 @@ from them. The order comes from ``shuf --random-source`` over a byte stream deri
 ``openssl enc``, so a draw repeats exactly, and lines already in the table are never drawn again. Rows are
 appended to ``dv/mutants/table.tsv`` (id, unit, file, line, old text, new text, test target).
 
-``dv/mutants/run.sh [UNIT...]`` first runs each named test target on an unchanged copy and stops if one
-fails, because a failing test kills nothing. It then copies the repository (without ``build`` and ``.git``)
-for each row, replaces the line after an exact match of the old text, and runs the target under a wall-clock
-limit (``MUTANT_TIMEOUT``, 1,200 s). The result is ``killed`` when the target fails with a ``FAIL`` line (the
-testbench watchdog included), ``survived`` when it passes, ``build-error`` when it fails without one,
-``timeout`` or ``line-gone``. The last line counts each result, and the script fails if a mutant survived.
-``MUTANT_JOBS`` (2) mutants run at once.
+``make mutants`` (every row, or the rows of ``MUTANT_SELECT``, units or ids) and ``make mutants-ci`` make each
+row a target of its own. A row runs only after the tests it names have passed on the unchanged tree, because a
+failing test kills nothing, and such a row is reported as ``base-failed``. Each row is then applied to its own
+copy of the repository (without ``build`` and ``.git``), all copies taken from one snapshot, and its target
+runs under a wall-clock limit (``MUTANT_TIMEOUT``, 900 s, and 300 s per simulation). The result is ``killed``
+when the target fails with a ``FAIL`` line (the testbench watchdog included), ``survived`` when it passes,
+``build-error`` when it fails without one, ``timeout``, ``line-gone`` or ``ambiguous``. A row whose test column
+is ``prove`` runs ``dv/mutants/prove.sh`` instead and gives ``proved`` or ``not-proved``. The last line counts
+each result, and the target fails on anything but a kill, a proof or a waiver. ``dv/mutants/run.sh UNIT...``
+is a short form of ``make mutants``.
 
 Readings of the contracts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -859,28 +867,76 @@ across the built units, half of them in control logic, and picked each fault fro
 table was committed before any run. A row leaves it only if it does not build or its line is gone, and later
 draws only add rows. ``dv/mutants/run.sh`` applies each row to a copy of the tree and runs the make target named
 in its row. A fault is killed when the test prints a ``FAIL`` line, which includes the testbench's cycle
-watchdog. A build error or a wall-clock time-out is no kill. Twenty-two rows were drawn for the units built so
-far, and eight are left for the replay and time units.
+watchdog. A build error or a wall-clock time-out is no kill.
 
-``make mutants-ci`` runs the rows of ``ag_lane`` and ``ag_rxbuf``, whose own testbenches take about a minute.
-The rows of the units tested at the top level name ``test-top``, which needs a full testbench build per
-fault, so they run in ``make mutants`` outside CI. The README gives the results of the runs that were made.
+A fault that survives gets a sharper test or a proof that it changes no output. ``dv/mutants/prove.sh ID``
+applies the fault to its own copy of the RTL and compares the module with and without it. By default eqy
+matches every net by name and proves each module as one partition. A net that the fault changes on purpose
+while the outputs stay the same is left unmatched in ``dv/mutants/proofs/ID.eqy``. A changed reset value fails
+any proof that starts from matched states, so such a row has a miter in ``dv/mutants/proofs/ID.sv`` instead.
+The miter holds both copies (the faulty one renamed from ``ag_`` to ``gt_``), starts them in reset, drives them
+alike and compares their outputs, and SymbiYosys proves it by k-induction with the lemmas written in the miter.
+The RAM macros are cut in both kinds of proof, so the two copies must make the same RAM requests and then read
+the same free data. A proved row names ``prove`` as its test and counts as caught. It is not one of the two
+waivers.
 
-Test plan for later features
-----------------------------
-
-These tests cover cases of the design review whose features are not built yet. Each is written when its
-feature lands.
+The survivors of the first runs were handled as follows.
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 40 52
 
-   * - Feature
-     - Test
-     - Review cases
-   * - deterministic latency and time
-     - use case one (500 retrains, every latency equal to N, N below the minimum refused), use case two
-       (counters within one cycle), marker forced into sync, ping and echo flits, nak word requested while a
-       sync flit is stamped, lost sync acknowledge while the slave streams, share register write of three
-       refused, N raised and lowered and mode toggled, die reset of slave and master
-     - R3 to R7, R12, S3, S4, S6
+   * - Row
+     - Fault
+     - Outcome
+   * - M09
+     - pattern test window one cycle longer
+     - ``pattern_window`` flips every scrambled word of one lane during the pattern test and checks that a
+       window of 64 cycles tolerates exactly 62 wrong words. It found that the lane checkers covered two
+       words less than specified, which ``ag_train`` now corrects, and it kills the fault.
+   * - M11
+     - locked message in ping sent only after a flit-mode marker
+     - ``locked_ping`` loses every locked message of die A until A sends flits, so the peer learns of A's lock
+       only from A's ping burst, and A must send one before its lanes carry flits. The link must come up
+       without a failed training. The earlier kill by ``link_x8`` depended on training timing and was lost
+       when the pattern test became two cycles longer.
+   * - M19
+     - lane count loop runs one lane past the end
+     - ``lanes_edge`` trains on exactly 15, 7 and 3 good lanes and passes on the design. The extra iteration
+       reads an unknown bit past the mask, which Verilator turns into a value fixed per run, and the count grows
+       by one only where that bit is 1 for both directions of a die. On seed 135 it is not, and the fault
+       survives. The row stays open. Dead lanes in one direction only would need one such bit, not two.
+   * - M23
+     - replay read stage valid out of reset
+     - proved from reset. Beat 0 of the stage takes unknown data in reset and is rewritten by the fetch before
+       any flit is offered, and the stage is read only while a flit is offered.
+   * - M25
+     - restart request set by default
+     - proved with eqy. The default stands only when no event is valid, where no restart is taken.
+   * - M28
+     - R class ready flag high out of reset
+     - proved from reset. The flag differs only in reset and the first cycle after, when ``ag_rxbuf`` holds no
+       R message and so does not read it. eqy shows that every other net of ``ag_axi_sub`` is unchanged, which
+       takes about half an hour.
+
+CI
+--
+
+``make ci`` runs lint, elaboration, the unit and top-level tests and ``make mutants-ci`` in one make run under
+one job server of ``JOBS`` slots (all processors unless given). Every test run and every planted fault is a
+target of its own, so the steps overlap and Verilator's C++ builds take their compile slots from the same
+server. Elaboration starts first, being the longest step that cannot be split. The runs follow in the order
+of ``.ci/times.tsv`` (``make ci-times`` writes it from the last runs), longest first, with runs that have no
+record ahead of them. The faults wait for the top-level testbench, because its build starts the longest chain
+and would otherwise share the compile slots with the unit-bench faults. A failed step does not stop the
+others, and the summaries print the same lines and apply the same pass rules as the targets run alone.
+
+The Verilator builds share a compiler cache (ccache) under ``build/ccache``. The top-level testbench compiles
+each generated C++ file on its own, which lets the fault copies reuse the objects of the fault-free build
+instead of building a base copy first. A fault then recompiles only the files it changes (77 percent of the
+compiles of a ``make ci`` came from the cache). The unit benches are compiled at ``-O0``, because their tests
+run for seconds and the compile time dominates.
+
+``make mutants-ci`` runs the rows of ``ag_lane``, ``ag_rxbuf``, ``ag_flit``, ``ag_wrr``, ``ag_credit``,
+``ag_proto`` and ``ag_regs``, whose rows are all killed or waived. The README gives the results of the
+runs that were made.

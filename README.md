@@ -9,13 +9,15 @@ flits are protected by go-back-N replay.
  protocol ports                                                                  16+2 lanes
  AXI4-Stream   +----------+ class  +---------+ picks  +---------+ beats  +---------+ 32 bits
  coherence x3  | ag_proto |------->| ag_arb  |------->| ag_flit |------->| ag_lane |=========>
- AXI4 sub, mgr |          |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
+ AXI4 sub, mgr | release  |<-------| credits |<-------| CRC,    |<-------| deskew, |<=========
  <------------>+----------+ queues | rx buf  | msgs   | framing |        | repair  |
-                                   +---------+        +----+----+        +---------+
-                                        ^ cold start       | ag_replay        ^ mode, maps, nak words
+                    ^ due times    +---------+        +----+----+        +---------+
+                    |                   ^ cold start       | ag_replay        ^ mode, maps, nak words
  APB4, irq     +----------+ config +----------+------------+------------------+
  sideband <--->| ag_regs  |<------>| ag_train |
                +----------+        +----------+
+ time_o <------| ag_time  |<------ sync, ping and echo control flits through ag_flit
+               +----------+
 ```
 
 The specification is `doc/interface.rst`, the unit design is `doc/microarchitecture.rst`, the review of the
@@ -54,13 +56,20 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   (cut stream packets are ended with an abort beat and never merged).
 - APB registers for control, status, thresholds, weights, protocol enables, credits (held pending until a
   cold link-up), error counters, interrupts, time snapshot and the sideband mailbox.
-- The time output counts cycles from reset. Deterministic latency and time sync are not built yet (see the
-  known issues).
+- Time: a 64-bit counter on `time_o`, synchronized after every link-up and on request by a sync control flit
+  from the time master, with the slave stepping by the launch stamp plus the measured one-way delay minus its
+  own arrival stamp, an acknowledge and a retry.
+- Deterministic latency: stream beats of a die in deterministic mode carry a due time of acceptance plus
+  `DET_N` (24 to 64) and are presented on the far `m_axis` in their due cycle. Acceptance is gated by sync,
+  credits and a kept stream share of one or two beats per flit, closes for a lowered `DET_N`, before control
+  flits and before a register retrain, and a trained minimum computed at every link-up refuses any `DET_N`
+  below it. Late beats are delivered at once and counted.
 
 ## Build and test
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys with `read_slang`, ccache for the
-planted-fault builds, and zlib for the testbench's CRC expectations. The test command is `make ci`.
+Verilator builds, and zlib for the testbench's CRC expectations. The test command is `make ci`. Every target
+runs under one make job server of `JOBS` slots, all processors unless given, so `make JOBS=2 ci` keeps to two.
 
 | Command | What it runs |
 | --- | --- |
@@ -73,7 +82,8 @@ planted-fault builds, and zlib for the testbench's CRC expectations. The test co
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
-| `make ci` | lint, elab, test and mutants-ci |
+| `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
+| `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
 ## Measured results
 
@@ -108,7 +118,7 @@ delayed lane, with the other lanes' skew on top.
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint (design before the store split, replay and AXI bridge) | `make synth` |
 | Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 16.0 minutes for the whole `bash .ci/run` on an idle machine, package installs included (missed, see known issues) | `bash .ci/run` |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 27.2 minutes with `JOBS=8` at a load average of 14 to 33 from other builds, its own jobs included, and 44 minutes of processor time (missed, see known issues) | `make ci` |
 
 `make test-top` runs 72 tests. In the last run 70 passed, `axi_s1` seed 133 included although it is still listed below as a known failure, and `regs` and `time_sync` failed on the deterministic-mode checks (`TRAINED_MIN` after a write, `STATUS.det_open` after `det_mode` is set). `make test-unit` runs 33 tests, which all
 pass.
@@ -127,8 +137,9 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 - Every test a row names must pass on the copy without a fault first.
 - The fault builds share a compiler cache (ccache) and compile each generated C++ file on its own, so a copy
   recompiles only the files its fault changed (78 to 81 percent of the compiles came from the cache).
-- A survivor is either killed by a new or sharper test or proved equivalent with `dv/mutants/prove.sh` (eqy)
-  and listed in `dv/mutants/waivers.tsv` with its reason, two at most.
+- A survivor is either killed by a new or sharper test or proved equivalent with `dv/mutants/prove.sh`, by
+  eqy or, for a changed reset value, by a SymbiYosys miter that starts both versions in reset. A proved row
+  names `prove` as its test. At most two rows are waived in `dv/mutants/waivers.tsv`, each with its reason.
 
 | Row | Unit | Result | Test |
 | --- | --- | --- | --- |
@@ -138,20 +149,20 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 | M04, M07, M12, M14 | ag_lane | killed | lane testbench |
 | M06, M13, M15, M21, M22 | ag_flit | killed | link_x16 and every other test |
 | M08 | ag_proto | killed | link_x16 and every other test |
-| M09 | ag_train | survived | none (known issues) |
+| M09 | ag_train | killed | pattern_window |
 | M10 | ag_train | killed | align_wait |
-| M11 | ag_train | killed | link_x8, lanes seed 15, linkup_loss, marker_count |
+| M11 | ag_train | killed (it survived link_x8 once the pattern test became two cycles longer) | locked_ping |
 | M16 | ag_wrr | killed | lanes and the message rate tests |
 | M17 | ag_credit | waived, proved equivalent with eqy | |
 | M18 | ag_lane | waived as equivalent | |
-| M19 | ag_train | survived | none (known issues) |
+| M19 | ag_train | survived on seed 135 (the bit read past the mask is 0 on that seed, see known issues) | lanes_edge |
 | M20 | ag_train | killed | link_x16 and every other test |
-| M23 | ag_replay | survived (a reset value of the replay read stage, not proved equivalent) | ag_replay testbench |
+| M23 | ag_replay | proved equivalent from reset | `prove.sh M23` |
 | M24 | ag_replay | killed | ag_replay testbench |
-| M25 | ag_replay | survived (a default that every live branch overrides, not proved equivalent) | replay_ber_x16 |
+| M25 | ag_replay | proved equivalent with eqy | `prove.sh M25` |
 | M26 | ag_replay | killed | link_x16 |
 | M27 | ag_axi | killed | axi_peer_reset |
-| M28 | ag_axi | survived (a reset value of a ready flag read only while the link is up, not proved equivalent) | axi_reset_a |
+| M28 | ag_axi | proved equivalent from reset, with the receive buffer that reads the flag | `prove.sh M28` |
 | M29 | ag_axi | killed | axi_resp_drop |
 | M30 | ag_axi | killed | axi_random |
 | M31 | ag_rxbuf | killed | ag_rxbuf testbench |
@@ -168,8 +179,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
-| Two planted faults of ag_train survive, so its rows stay out of `make mutants-ci` | M09 lengthens the pattern test window by one cycle. The window opens at a point inside the die that the testbench cannot see, so no test measures its length yet. M19 adds an iteration past the last lane to the lane-count loop, which only reads beyond the mask and leaves the counts unchanged in simulation. It is not waived because M17 and M18 take both waivers. |
-| Three planted faults of ag_replay and the AXI bridge survive, so their rows stay out of `make mutants-ci` | M23 and M28 change a reset value and M25 a default assignment. Each looks equivalent when read, but none is proved, and the two waivers are taken. `dv/mutants/draw.sh` skips lines that name the reset but not the lines inside a reset branch, which is how M23 and M28 were drawn. |
+| Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
-| `bash .ci/run` takes 16.0 minutes on 8 cores, against at most 15 for `make ci` and an aim of 10 | Lint, elaboration and the three unit benches take about 7 minutes, the top-level build and its 61 tests about 2, and the planted faults about 7, half of that the fault-free build that primes the compiler cache. An earlier tree with fewer tests took 12.8 minutes. The run used 53 minutes of processor time, so a two-core machine needs at least 27 minutes; that has not been measured. |
+| `make ci` has not been timed on an idle machine, and its one run on 8 cores missed the 15-minute limit | That run shared the machine with other builds and had about 1.6 cores on average (44 minutes of processor time in 27.2 minutes). Spread over 8 idle cores the same work cannot take less than 5.5 minutes, but that has not been shown. Before the steps were run side by side, `bash .ci/run` took 16.0 minutes on an idle machine and 53 minutes of processor time, with fewer tests. A two-core machine has not been timed. A run with `JOBS=3` at a load average of 12 to 27 took 31.1 minutes. |
