@@ -73,26 +73,28 @@ Results
      - Value
      - Make target
    * - Cells after mapping (macros included)
-     - 500,921
+     - 515,311
      - ``make synth``
    * - RAM macros
      - 28
      - ``make synth``
    * - Cell and macro area
-     - 76,933 um\ :sup:`2`
+     - 78,272 um\ :sup:`2`
      - ``make synth``
    * - Worst setup slack at WC
-     - +442.2 ps (met, no failing endpoint)
+     - +391.2 ps (met, no failing endpoint)
      - ``make synth``
    * - Worst hold slack at BC
      - +1.5 ps
      - ``make synth``
    * - Run time (Yosys on one core, machine shared with other builds)
-     - 100 min synthesis, of which 45 min in ABC
+     - 80 min synthesis, of which about 40 min in ABC
      - ``make synth``
 
-These figures are from the design with the split receive stores, replay and the AXI bridge, before the time
-unit and the deterministic stream path were added. The 28 macros are the eight replay RAM macros and the
+These figures are from the whole design with the time unit, the deterministic stream path and its release,
+as merged before the last fixes of this release (the lane receive offset, the acceptance closures after a
+retrain and the pattern-test window), which were not synthesized again. The design before the time unit gave
+500,921 cells, 76,933 um\ :sup:`2` and +442.2 ps. The 28 macros are the eight replay RAM macros and the
 twenty of the two receive stores. The worst paths at WC were these:
 
 .. list-table::
@@ -105,33 +107,34 @@ twenty of the two receive stores. The worst paths at WC were these:
      - Levels
    * - ``paddr_i`` (port)
      - ``u_regs.cnt_q`` (event counter)
-     - +442.2
-     - 28
+     - +391.2
+     - 29
    * - ``s_axis_tvalid_i`` (port)
      - ``u_regs.cnt_q``
-     - +456.6
-     - 27
+     - +461.6
+     - 25
    * - ``s_axi_rready_i`` (port)
      - ``u_proto.u_axi_sub.u_rd_track`` (age and list state)
-     - +504.7
-     - 31
-   * - ``u_proto.u_axi_sub.u_owed_fifo.rd_ptr_q``
-     - ``u_proto.u_axi_sub.u_wr_track.id_head_q``
-     - +1,496.1
-     - 35
-   * - ``u_flit.u_replay.oldest_q``
-     - ``u_arb.u_credit_rx.owed_q``
-     - +1,557.7
-     - 33
-   * - ``u_train.u_map.width_o``
-     - ``u_flit.u_send.stage_image``
-     - +1,558.1
+     - +495.8
      - 28
+   * - ``u_proto.u_stream.u_release.u_fifo.rd_ptr_q``
+     - ``m_axis_tvalid_o`` (port, through the due-time compare)
+     - +792.0
+     - 20
+   * - ``u_proto.u_axi_sub.u_owed_fifo.rd_ptr_q``
+     - ``u_proto.u_axi_sub.u_wr_track.age_next_q``
+     - +1,494.4
+     - 32
+   * - ``u_arb.u_credit_rx.hdr_count_o``
+     - ``u_arb.u_credit_rx.owed_q``
+     - +1,534.5
+     - 29
 
 The port paths lead because of the 40% input delay. The register block forms an event from a port handshake
 and adds it into a counter in the same cycle, and the AXI read tracker updates its age and list state from
-``s_axi_rready_i`` directly. Between registers the worst path runs from the owed-W FIFO of the AXI subordinate
-into the write tracker, with about half the period to spare. No RTL change was made for timing.
+``s_axi_rready_i`` directly. The release's due-time compare reaches ``m_axis_tvalid_o`` with a quarter of the
+period to spare after the output delay. Between registers the worst path runs from the owed-W FIFO of the AXI
+subordinate into the write tracker, with about half the period to spare. No RTL change was made for timing.
 
 Limits
 ------

@@ -938,5 +938,7 @@ compiles of a ``make ci`` came from the cache). The unit benches are compiled at
 run for seconds and the compile time dominates.
 
 ``make mutants-ci`` runs the rows of ``ag_lane``, ``ag_rxbuf``, ``ag_flit``, ``ag_wrr``, ``ag_credit``,
-``ag_proto`` and ``ag_regs``, whose rows are all killed or waived. The README gives the results of the
+``ag_proto``, ``ag_regs``, ``ag_replay`` and ``ag_time``, whose rows are all killed, proved or waived. The rows
+of ``ag_train`` stay out while M19 survives, and those of ``ag_axi`` because the proof of M28 takes about half
+an hour. The README gives the results of the
 runs that were made.

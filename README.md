@@ -75,7 +75,7 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/ag_top.f`), waivers in `rtl/lint.vlt` |
 | `make elab` | Yosys reads the whole design, fails on a latch, loop, undriven or multiply driven net |
-| `make test-unit` | `ag_lane`, `ag_rxbuf` and `ag_replay` testbenches |
+| `make test-unit` | `ag_lane`, `ag_rxbuf`, `ag_replay` and stream release testbenches |
 | `make test-top` | two dies through the PHY model, every top-level test on its fixed seed |
 | `make tb-build` | the top-level testbench alone |
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
@@ -114,9 +114,14 @@ delayed lane, with the other lanes' skew on top.
 | Lane deskew | 96 UI | 224 UI by construction, 0 to 96 UI run | `make test-unit` (lane_skew), `make test-top` (lanes) |
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
+| Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 33, 38, 50: 12,963, 6,748 and 3,712 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
+| Trained minimum, D the one-way delay and r bit 0 of the round trip | none set (`DET_N` 24 to 64) | D + r + 20, 26 and 38 at x16, x8 and x4. At most 64 up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Worst acceptance-to-far-message time within 1 to 3 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4) |
+| Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
+| Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
+| Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s and 3.1 M states in 93 s on all threads; 353 s and 330 s on two threads at a load of 13 | `make model` |
-| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +525.5 ps, no failing endpoint (design before the store split, replay and AXI bridge) | `make synth` |
-| Cells and area after synthesis | none set | 350,329 cells with 10 RAM macros, 50,424 um² (same design) | `make synth` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the last fixes of this release) | `make synth` |
+| Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 27.2 minutes with `JOBS=8` at a load average of 14 to 33 from other builds, its own jobs included, and 44 minutes of processor time (missed, see known issues) | `make ci` |
 
@@ -166,6 +171,10 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 | M29 | ag_axi | killed | axi_resp_drop |
 | M30 | ag_axi | killed | axi_random |
 | M31 | ag_rxbuf | killed | ag_rxbuf testbench |
+| M32 | ag_time | killed | det_min_x16 |
+| M33 | ag_time | killed | reset_b |
+| M34 | ag_time | killed | time_ctrl_sync |
+| M35 | ag_time | killed | link_x16 |
 
 ## Known issues
 
@@ -173,13 +182,18 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 
 | Item | Reason |
 | --- | --- |
-| Deterministic latency and time sync are not built | `time_o` counts cycles from reset. The sync, the release FIFO, N, the stream share and the trained minimum are later work, and their registers have no effect yet. The packer's second flit image lengthens the worst pick-to-launch time to 10B + 2 + m cycles, which the latency bounds must include. |
-| `axi_s1` fails on seed 133 (known failure in `make test-top`): die A's reset cuts no write burst, so the far memory sees no fill beat and the test's scenario does not arise | It passed on this seed before replay was merged. Seeds 233, 333, 433 and 533 cut bursts (6 to 11 fill beats) and pass, and seed 233 is in the list. No data pairing error was seen on any seed. |
+| Use case one is not met: `det_x16`, `det_x8` and `det_x4` (500 retrains each) are known failures in `make test-top` | `det_x16` runs past 450 retrains and then sees flagged beats one cycle late, and `det_x4` two cycles late, at `DET_N` above the trained minimum, so the trained minimum is short of the true worst case for some draws, cause not found. `det_x8` sees the slave's beats about 100 cycles late after a peer-started retrain, because acceptance reopens while beats from before the retrain still wait to be resent. The same reopening stops `time_lost_beat` and `time_marker` on some seeds with the assertion that a flagged beat never waits in the queue. `det_min_*`, `det_send_*` and `det_change` pass. |
+| `time_marker` is a known failure | The test could not place a marker one flit before a sync and an acknowledge flit on seed 414, so its R5 case is not shown. |
+| `time_die_reset` fails: die B accepts three or four flagged beats within one flit time after the relink | At most `STREAM_SHARE` (two) may be accepted per flit time. Whether the sender's window or the checker's flit time after the relink is wrong has not been decided. |
+| Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
+| Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
 | The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
+| The AXI bridge's planted faults are not in `make mutants-ci` | All four rows are killed or proved, but the proof of M28 (a reset value) takes about 29 minutes, over the 15-minute limit of a fault run. |
+| A header that reaches `ag_replay` in the cycle of a replay timeout is not taken | Its ack is taken from the next header, so nothing is lost while the link stays up. Before a peer reset it can be the last ack, and the survivor then counts one flit's transfers as dropped that the peer had received. Seen by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
-| Synthesis figures predate the store split, replay and the AXI bridge | `make synth` times with ideal wires and clocks before placement, so its slack is optimistic. A run on the merged design was stopped unfinished after Yosys had taken over an hour on a shared machine. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, the worst hold slack at BC (-1.9 ps, a flop straight into a RAM macro's data pin) waits for the flow's hold repair, and layout has not been run. |
-| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. `make synth` gave it +2,009 ps of slack at WC before placement. |
+| Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
+| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
 | `make ci` has not been timed on an idle machine, and its one run on 8 cores missed the 15-minute limit | That run shared the machine with other builds and had about 1.6 cores on average (44 minutes of processor time in 27.2 minutes). Spread over 8 idle cores the same work cannot take less than 5.5 minutes, but that has not been shown. Before the steps were run side by side, `bash .ci/run` took 16.0 minutes on an idle machine and 53 minutes of processor time, with fewer tests. A two-core machine has not been timed. A run with `JOBS=3` at a load average of 12 to 27 took 31.1 minutes. |
