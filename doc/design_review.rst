@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and had only the requirements and
 the plan. They worked concrete cases through it and reported faults they could show. A second reading of the
 plan against the requirements added cases S1 to S6. Each row gives the failing case, its severity, the fix
-taken into the design, and the test or run that covers it. Where the covering test waits for a feature that
-is not built yet, the row says which.
+taken into the design, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -42,8 +41,10 @@ is not built yet, the row says which.
        into slots that every flit keeps for the stream at its front. Link messages never take kept slots, and
        control flits wait until every accepted beat has launched. An assertion checks the transmit drain
        bound of every flagged beat in every top-level test.
-     - ``det_x16``, ``det_x8`` and ``det_x4``: use case one at N equal to the trained minimum with a saturating
-       stream and reverse traffic.
+     - ``det_min_x16``, ``det_min_x8`` and ``det_min_x4`` (pass): N equal to the trained minimum with a
+       saturating stream and reverse traffic, every beat exact. ``det_x16``, ``det_x8`` and ``det_x4`` (use
+       case one, 500 retrains) are known failures: a few draws see beats one or two cycles late.
+
    * - R4
      - In deterministic mode a saturating stream fills every flit, so AXI R, B and coherence responses never
        get a slot.
@@ -60,7 +61,9 @@ is not built yet, the row says which.
      - Stamps are taken at lane boundaries, after control words on transmit and after deskew on receive.
        ``ag_lane`` announces each marker a flit ahead.
      - The launch-prediction assertion in the flit unit. ``time_marker``: markers forced right before and one
-       flit before ping, echo, sync and acknowledge flits, with equal counters and exact latency.
+       flit before ping, echo, sync and acknowledge flits, with equal counters and exact latency (a known
+       failure, the marker placement does not happen on its seed).
+
    * - R6
      - A slave die resets and accepts stream beats before the sync, so their due times are in an unrelated
        time base, and a beat replayed 40,000 cycles late looks early in a 16-bit compare.
@@ -69,16 +72,21 @@ is not built yet, the row says which.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
      - ``time_die_reset``: die reset of slave and master in deterministic mode with the stream running, no
-       beat early after the cold link-up. ``time_lost_beat``: a lost stream flit, late beats counted exactly
-       in ``CNT_LATE`` of the receiving die. ``make test-unit-release`` (``late``, ``stall``): no flagged
-       beat early on the receive side and one late pulse for every beat shown after its due cycle.
+       beat early after the cold link-up (fails on the share check after the relink). ``time_lost_beat``: a
+       lost stream flit, late beats counted exactly in ``CNT_LATE`` of the receiving die. ``make
+       test-unit-release`` (``late``, ``stall``): no flagged beat early on the receive side and one late pulse
+       for every beat shown after its due cycle.
+
    * - R7
      - N lowered from 64 to 24 while beats are in flight reorders them or breaks their latency. Mode was a
        per-die setting unknown to the far side.
      - high
      - N and mode belong to the sending die. Each stream message carries its due time and deterministic flag.
        A decrease closes acceptance for old minus new cycles.
-     - Waits for deterministic mode: N raised and lowered and mode toggled under traffic.
+     - ``det_change`` (pass): N lowered from 64 to the least allowed value and back, 40 random steps with
+       the mode toggled every fourth, every beat exact and in order, and retrains onto longer wires until
+       the trained minimum rises above N.
+
    * - R8
      - Four AR messages per flit at x16: the fourth is still being extracted when beat 0 of the flit after
        next overwrites its buffer.
@@ -176,14 +184,17 @@ is not built yet, the row says which.
        way and N-1 the other while counter agreement still passes.
      - high
      - Nak words are held from the stamping of a sync, ping or echo flit until its first word has launched.
-     - Nak hold in the lane testbench and the launch-prediction assertion now. The sync test waits for time
-       sync and replay.
+     - ``replay_hold_*``: the nak word held behind a sync flit at every width on short and long wires, replay
+       start within the round trip plus 8. ``time_retrain``: counters equal after every sync.
+
    * - S4
      - A lost sync acknowledge leaves the master's stream closed, because the slave's acceptance is open and
        control flits may be sent only while it is closed.
      - high
      - On a sync while acceptance is open, the slave closes acceptance, drains, acknowledges and reopens.
-     - Waits for time sync: corrupt the acknowledge flit and check the retry completes with exact latency.
+     - ``time_sync_crc``: the sync and, separately, the acknowledge corrupted while both streams run in
+       deterministic mode, the retry completes and every beat is exact.
+
    * - S5
      - A cold link-up drops the tail of a stream packet, and the next packet with the same TID and TDEST is
        joined to its head on the output.
@@ -196,4 +207,5 @@ is not built yet, the row says which.
        waits while the stream runs.
      - medium
      - The share register accepts one or two beats. A write of three or more is refused with an error status.
-     - Waits for deterministic mode: write three, check the refusal, and run reverse traffic at share two.
+     - ``det_change``: writes of 0 and 3 refused, 1 and 2 taken. ``det_min_*``: reverse traffic progresses at
+       share two.
