@@ -237,10 +237,12 @@ module ag_replay
         send_q <= send_base;
       end
 
+      // The guard runs only while up. A restart taken at the link-up resends nothing before the up state, and
+      // the peer's header naks for it keep coming until the first resent flit reaches it.
       if (restart) begin
         from_q  <= k_seq;
         guard_q <= {rtt_i, 1'b0};
-      end else if (guard_q != '0) begin
+      end else if ((guard_q != '0) && link_up_i) begin
         guard_q <= guard_q - 1'b1;
       end
 
