@@ -10,6 +10,10 @@ localparam logic [31:0] CtrlReset = 32'h0000_0709;
 localparam int unsigned StatusStateLsb = 0;
 localparam int unsigned StatusWidthLsb = 4;
 localparam int unsigned StatusReversed = 8;
+localparam int unsigned StatusSynced = 12;
+localparam int unsigned StatusDetOpen = 13;
+localparam int unsigned ErrDetRefused = 7;
+localparam int unsigned ErrDetMin = 8;
 localparam int unsigned AmIntervalDefault = 4096;
 
 // TEST STATE
@@ -447,6 +451,9 @@ class ag_tb_tests;
   // deterministic sending side
   `include "tests/ag_tb_test_det_send.svh"
 
+  // lane delay
+  `include "tests/ag_tb_test_lane_delay.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -571,6 +578,11 @@ class ag_tb_tests;
       "det_send_x8":     test_det_send(WIDTH_X8, 20, 2);
       "det_send_x4":     test_det_send(WIDTH_X4, 1, 2);
       "det_send_share1": test_det_send(WIDTH_X16, 10, 1);
+
+      // lane delay
+      "lane_delay_x16":  test_lane_delay(WIDTH_X16);
+      "lane_delay_x8":   test_lane_delay(WIDTH_X8);
+      "lane_delay_x4":   test_lane_delay(WIDTH_X4);
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase
