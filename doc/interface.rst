@@ -922,7 +922,9 @@ they are sent. A restart during a replay starts the replay again from its own se
 next flit to send moves the replay on to the ack. These events restart transmission:
 
 * A nak word or a header nak, unless it names the sequence of the last restart and arrives within two flit
-  round trips (2 x ``RTT.rtt`` cycles) of that restart. Such a repeated nak only acknowledges. A header that
+  round trips (2 x ``RTT.rtt`` cycles in which the link was up) of that restart. Such a repeated nak only
+  acknowledges. Only cycles in the up state count because the resend of a restart taken at a link-up cannot
+  start before it, while the peer names that sequence in its headers until the first resent flit arrives. A header that
   arrives while the die's own up flag is clear also only acknowledges.
 * The replay timeout. When flits are unacked and ``O`` has not moved for ``REPLAY_TIMEOUT.timeout`` cycles in
   which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
@@ -1310,6 +1312,9 @@ While acceptance is open, the die accepts at most ``STREAM_SHARE`` beats per fli
 x16, x8 and x4). Each flit it sends while in deterministic mode keeps five slots per share beat for the
 stream. The other classes share the rest of the flit by the weighted arbiter, so at least five slots of every
 flit remain for them. Credit link messages never take a slot kept for the stream.
+
+The tail of a packet cut by a cold link-up is accepted and dropped as described under Stream port, whether
+acceptance is open or not. Its beats are never sent, so they do not count towards ``STREAM_SHARE``.
 
 Trained minimum
 ~~~~~~~~~~~~~~~

@@ -588,7 +588,8 @@ Transmit side
 ~~~~~~~~~~~~~
 
 The state is N (``next_q``), O (``oldest_q``), the next flit to send (``send_q``, equal to N unless
-replaying), the sequence of the last restart with a guard timer, the replay timer and the restart count. Two
+replaying), the sequence of the last restart with a guard timer, the replay timer and the restart count.
+The guard timer is loaded with 2 x ``RTT.rtt`` at a restart and counts down only while the link is up. Two
 32-entry flop tables hold the stream and coherence message counts of every stored flit.
 
 The ack fields of a header are used on ``rx_ack_valid_i``, so a die that has already dropped its up flag
