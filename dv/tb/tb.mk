@@ -87,10 +87,9 @@ TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-# a slave that leaves up on the peer's retrain reopens acceptance before its resent beats are out, and an odd
-# lane round trip leaves the two counters a cycle apart
-TB_KNOWN_FAIL := det_x16:401 det_x8:402 det_x4:403 det_change:421
-TB_KNOWN_FAIL += time_marker:414 time_lost_beat:416
+# det_x4 shows one B>A beat 10 cycles late near the end of its run, and time_marker does not reach a sync
+# or acknowledge flit with a marker one flit ahead on its seed
+TB_KNOWN_FAIL := det_x4:403 time_marker:414
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.
