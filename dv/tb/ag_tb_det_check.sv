@@ -155,6 +155,7 @@ module ag_tb_det_check
   function automatic void take_beat();
     det_beat_t beat;
     int unsigned limit;
+    bit cut_tail;
     beat.data = s_tdata_i;
     beat.keep = s_tkeep_i;
     beat.last = s_tlast_i;
@@ -166,7 +167,9 @@ module ag_tb_det_check
     beat.due = det_mode ? tx_time_i[31:0] + 32'(det_n) : 32'h0;
     beat.late_ok = late_ok;
 
-    // A packet that starts droppable, or is open at a reset, may be lost whole, its tail included.
+    // A packet that starts droppable, or is open at a reset, may be lost whole, its tail included. Once the
+    // sender was seen down after the reset, its beats of such a packet can only be the cut tail.
+    cut_tail = in_open && in_droppable && !model.drop_accepts[Dir];
     if (!in_open) in_droppable = model.drop_accepts[Dir] || model.drop_warm[Dir];
     beat.droppable = in_droppable || model.drop_accepts[Dir] || model.drop_warm[Dir];
     in_open = !s_tlast_i;
@@ -174,6 +177,9 @@ module ag_tb_det_check
     accepted++;
     if (!det_mode) return;
     accepted_flagged++;
+
+    // the tail of a cut packet is dropped unsent, whether acceptance is open or not
+    if (cut_tail) return;
     if (now <= closed_until)
       tb_error($sformatf("%s det: beat accepted %0d cycles before the closure after a lowered DET_N ends",
                          dir_name(Dir), closed_until - now + 1));
