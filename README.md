@@ -182,9 +182,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 
 | Item | Reason |
 | --- | --- |
-| Use case one is not met: `det_x16`, `det_x8` and `det_x4` (500 retrains each) are known failures in `make test-top` | `det_x16` runs past 450 retrains and then sees flagged beats one cycle late, and `det_x4` two cycles late, at `DET_N` above the trained minimum, so the trained minimum is short of the true worst case for some draws, cause not found. `det_x8` sees the slave's beats about 100 cycles late after a peer-started retrain, because acceptance reopens while beats from before the retrain still wait to be resent. The same reopening stops `time_lost_beat` and `time_marker` on some seeds with the assertion that a flagged beat never waits in the queue. `det_min_*`, `det_send_*` and `det_change` pass. |
-| `time_marker` is a known failure | The test could not place a marker one flit before a sync and an acknowledge flit on seed 414, so its R5 case is not shown. |
-| `time_die_reset` fails: die B accepts three or four flagged beats within one flit time after the relink | At most `STREAM_SHARE` (two) may be accepted per flit time. Whether the sender's window or the checker's flit time after the relink is wrong has not been decided. |
+| `det_x4` (use case one at x4, 500 retrains) is a known failure in `make test-top` | One beat from die B to die A is shown 10 cycles after its due time at cycle 1,220,950 of the run. The cause has not been looked into. `det_x16` and `det_x8` pass. |
+| `time_marker` is a known failure | The test does not reach a sync or acknowledge flit with a marker one flit ahead on seed 414, so that part of its R5 case is not shown. |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
