@@ -184,6 +184,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | --- | --- |
 | `det_x4` (use case one at x4, 500 retrains) is a known failure in `make test-top` | One beat from die B to die A is shown 10 cycles after its due time at cycle 1,220,950 of the run. The cause has not been looked into. `det_x16` and `det_x8` pass. |
 | `time_marker` is a known failure | The test does not reach a sync or acknowledge flit with a marker one flit ahead on seed 414, so that part of its R5 case is not shown. |
+| `axi_link_down` fails on seed 163 (known failure in `make test-top`): two transactions of die A complete normally after `CTRL.link_en` is cleared, where the test allows one (a response already on the port) | It passed before the pattern-test window fix, which made every link-up two cycles later and moved the traffic. Seeds 263 and 363 pass. Whether a response queued in the subordinate port at the entry to link down for good is shown normally against the specification, or the test's count is too tight, has not been decided. |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
