@@ -63,7 +63,7 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   `DET_N` (24 to 64) and are presented on the far `m_axis` in their due cycle. Acceptance is gated by sync,
   credits and a kept stream share of one or two beats per flit, closes for a lowered `DET_N`, before control
   flits and before a register retrain, and a trained minimum computed at every link-up refuses any `DET_N`
-  below it. Late beats are delivered at once and counted.
+  below it. Late beats are delivered at once and counted. Use case one passes at x16 and x8 and has a known failure at x4.
 
 ## Build and test
 
@@ -115,6 +115,7 @@ delayed lane, with the other lanes' skew on top.
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
 | Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 33, 38, 50: 12,963, 6,748 and 3,712 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
+| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 32 to 70, 407 retrains in deterministic mode, 94 refused every N, 102,056 beats all exact. x8: 38 to 76, 354 and 147, 44,728 beats all exact. x4: known failure | `make test-top` (det_x16, det_x8, det_x4) |
 | Trained minimum, D the one-way delay and r bit 0 of the round trip | none set (`DET_N` 24 to 64) | D + r + 20, 26 and 38 at x16, x8 and x4. At most 64 up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Worst acceptance-to-far-message time within 1 to 3 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4) |
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
@@ -123,10 +124,9 @@ delayed lane, with the other lanes' skew on top.
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the last fixes of this release) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 27.2 minutes with `JOBS=8` at a load average of 14 to 33 from other builds, its own jobs included, and 44 minutes of processor time (missed, see known issues) | `make ci` |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 10 min 15 s for `bash .ci/run` in a fresh clone, 68 minutes of processor time, other builds on the machine only in its first five minutes | `make ci` |
 
-`make test-top` runs 72 tests. In the last run 70 passed, `axi_s1` seed 133 included although it is still listed below as a known failure, and `regs` and `time_sync` failed on the deterministic-mode checks (`TRAINED_MIN` after a write, `STATUS.det_open` after `det_mode` is set). `make test-unit` runs 33 tests, which all
-pass.
+`make test-top` runs 95 tests. In the last `bash .ci/run` 92 passed and the three known failures below failed (`det_x4`, `time_marker`, `axi_link_down` seed 163). `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
 
 ## Planted faults
 
@@ -196,4 +196,4 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
-| `make ci` has not been timed on an idle machine, and its one run on 8 cores missed the 15-minute limit | That run shared the machine with other builds and had about 1.6 cores on average (44 minutes of processor time in 27.2 minutes). Spread over 8 idle cores the same work cannot take less than 5.5 minutes, but that has not been shown. Before the steps were run side by side, `bash .ci/run` took 16.0 minutes on an idle machine and 53 minutes of processor time, with fewer tests. A two-core machine has not been timed. A run with `JOBS=3` at a load average of 12 to 27 took 31.1 minutes. |
+| `make ci` has not been timed on a two-core machine | The 68 minutes of processor time of the 8-core run suggest about 35 to 40 minutes on two cores, inside the 120-minute limit, but that has not been measured. |
