@@ -124,7 +124,7 @@ delayed lane, with the other lanes' skew on top.
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the last fixes of this release) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 10 min 15 s for `bash .ci/run` in a fresh clone, 68 minutes of processor time, other builds on the machine only in its first five minutes | `make ci` |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 9 min 19 s for `bash .ci/run` in a fresh clone on an otherwise idle machine, 67 minutes of processor time (10 min 15 s in the run before, with the older run-time order) | `make ci` |
 
 `make test-top` runs 95 tests. In the last `bash .ci/run` 92 passed and the three known failures below failed (`det_x4`, `time_marker`, `axi_link_down` seed 163). `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
 
@@ -196,4 +196,4 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
-| `make ci` has not been timed on a two-core machine | The 68 minutes of processor time of the 8-core run suggest about 35 to 40 minutes on two cores, inside the 120-minute limit, but that has not been measured. |
+| `make ci` has not been timed on a two-core machine | The 67 minutes of processor time of the 8-core run suggest about 35 to 40 minutes on two cores, inside the 120-minute limit, but that has not been measured. |
