@@ -34,7 +34,6 @@ module ag_flit_pack
 
   localparam int unsigned SlotIdxW = 4;
   localparam int unsigned NumImages = 2;
-  localparam int unsigned StreamDetBit = 9;  // deterministic flag of a stream message head
 
   typedef logic [NumSlots-1:0][SlotW-1:0] slots_t;
   typedef slot_code_e [NumSlots-1:0] codes_t;

@@ -213,7 +213,7 @@ module ag_flit_send
       if (pack_map_i[s] == SLOT_HEAD) begin
         if (pack_slots_i[s][ClassW-1:0] == ClassW'(CLS_STREAM)) begin
           tx_new_stream_o = tx_new_stream_o + 2'd1;
-          pack_flagged    = pack_flagged + 2'(pack_slots_i[s][9]);  // stream_msg_t.det
+          pack_flagged    = pack_flagged + 2'(pack_slots_i[s][StreamDetBit]);
         end
         if ((pack_slots_i[s][ClassW-1:0] >= ClassW'(CLS_CREQ)) &&
             (pack_slots_i[s][ClassW-1:0] <= ClassW'(CLS_CRSP))) begin

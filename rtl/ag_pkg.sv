@@ -130,6 +130,8 @@ package ag_pkg;
     logic         last;
     msg_head_t    head;
   } stream_msg_t;
+  // bit of the deterministic flag in a stream message, read from the head slot alone
+  localparam int unsigned StreamDetBit = $bits(msg_head_t) + 1;
 
   // AW and AR, one slot
   typedef struct packed {
