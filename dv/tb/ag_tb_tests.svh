@@ -428,6 +428,7 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_counters.svh"
   `include "tests/ag_tb_test_training.svh"
   `include "tests/ag_tb_test_training_edge.svh"
+  `include "tests/ag_tb_test_lanes_oneway.svh"
   `include "tests/ag_tb_test_replay_ber.svh"
 
   // replay
@@ -510,6 +511,7 @@ class ag_tb_tests;
       "lanes_edge":      test_lanes_edge();
       "pattern_window":  test_pattern_window();
       "locked_ping":     test_locked_ping();
+      "lanes_oneway":    test_lanes_oneway();
 
       // replay
       "replay_goodput":         test_replay_goodput();

@@ -43,6 +43,7 @@ TB_TESTS += marker_count:111
 # training
 TB_TESTS += align_wait:131
 TB_TESTS += lanes_edge:135 pattern_window:136 locked_ping:137
+TB_TESTS += lanes_oneway:138
 
 # replay
 TB_TESTS += replay_goodput:301
