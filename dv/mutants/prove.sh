@@ -7,8 +7,8 @@ set -euo pipefail
 #
 # Rows with a miter in dv/mutants/proofs/ID.sv get a sequential proof from reset with SymbiYosys, because a
 # changed reset value fails any proof that starts from matched states. The miter names the faulty copy with
-# the prefix gt_ in place of ag_. Rows without a miter, and rows with dv/mutants/proofs/ID.eqy next to their
-# miter, get eqy's proof by induction over matched signals, with the extra sections of ID.eqy.
+# the prefix gt_ in place of ag_. Rows without a miter get eqy's proof by induction over matched signals, with
+# the extra sections of dv/mutants/proofs/ID.eqy if there is one.
 
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -62,8 +62,7 @@ EOF
   grep -q '^PASS' "$id/status" || { tail -20 sby.log; echo "$id: not proved (log $out/sby.log)"; exit 1; }
   tail -3 sby.log
   echo "$id: $module proved equivalent from reset"
-  cd "$root"
-  [[ -f ${miter%.sv}.eqy ]] || exit 0
+  exit 0
 fi
 
 # EQY PROOF
