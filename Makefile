@@ -48,7 +48,7 @@ ci_order = $(shell printf '%s\n' $(1) | awk -F= -v times=$(CI_TIMES) \
 # Rows are chosen by unit or id, all rows when none is given.
 MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_OUT := $(BUILD)/mutants
-MUTANT_CI_UNITS := ag_lane ag_rxbuf ag_flit ag_wrr ag_credit ag_proto ag_regs ag_replay ag_time
+MUTANT_CI_UNITS := ag_lane ag_rxbuf ag_flit ag_wrr ag_credit ag_proto ag_regs ag_replay ag_time ag_train ag_axi
 MUTANT_SELECT ?=
 mutant_rows = $(shell awk -F'\t' -v pick=" $(strip $(1)) " \
   'NR > 1 && (pick == "  " || index(pick, " " $$2 " ") || index(pick, " " $$1 " ")) { print $$1 }' $(MUTANT_TABLE))

@@ -176,6 +176,14 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - 21
      - one lane with a bit error rate of 5% in both directions must be left out by the pattern test, then traffic
      - noisy lane, injected bit errors
+   * - ``lanes_oneway``
+     - 138
+     - six trainings with bad lanes in one direction only, 15, 7 and 3 good lanes each way in turn (one bad lane
+       noisy, the rest dead) and up to two dead lanes the other way: both dies train to the width of the
+       narrower direction, each direction keeps its own lane set in ``LANE_TX``, ``LANE_RX`` and on the wire,
+       the reversal flag is right, and traffic both ways is checked by the model. With 3 good lanes neither die
+       comes up and both count failed trainings.
+     - per training: narrow direction, good lanes each way, width, wire delay
    * - ``msgmax_x16``, ``_x8``, ``_x4``
      - 31 to 33
      - saturating one-slot coherence messages: the monitor must see flits with exactly 4, 8 or 15 messages,
@@ -867,7 +875,7 @@ across the built units, half of them in control logic, and picked each fault fro
 table was committed before any run. A row leaves it only if it does not build or its line is gone, and later
 draws only add rows. ``dv/mutants/run.sh`` applies each row to a copy of the tree and runs the make target named
 in its row. A fault is killed when the test prints a ``FAIL`` line, which includes the testbench's cycle
-watchdog. A build error or a wall-clock time-out is no kill.
+watchdog and a design assertion that stops the run. A build error or a wall-clock time-out is no kill.
 
 A fault that survives gets a sharper test or a proof that it changes no output. ``dv/mutants/prove.sh ID``
 applies the fault to its own copy of the RTL and compares the module with and without it. By default eqy
@@ -902,10 +910,17 @@ The survivors of the first runs were handled as follows.
        when the pattern test became two cycles longer.
    * - M19
      - lane count loop runs one lane past the end
-     - ``lanes_edge`` trains on exactly 15, 7 and 3 good lanes and passes on the design. The extra iteration
-       reads an unknown bit past the mask, which Verilator turns into a value fixed per run, and the count grows
-       by one only where that bit is 1 for both directions of a die. On seed 135 it is not, and the fault
-       survives. The row stays open. Dead lanes in one direction only would need one such bit, not two.
+     - The extra iteration adds the bit just past each mask to the die's transmit and receive lane counts.
+       Verilator gives such an out-of-range read a random value fixed per run and per instance, so each of the
+       four counts (two per die) grows by 0 or 1. A bit of 0 changes nothing, and the fault then behaves as the
+       design. ``lanes_edge`` has the same bad lanes both ways, so the width changes only where both bits of
+       one die are 1, which they are not on seed 135. ``lanes_oneway`` narrows one direction at a time, so one
+       bit of 1 in that direction's count, on either die, gives that die alone the next wider link and the
+       dies disagree. On seed 138 the bit of die A's transmit count is 1, and in the first training die A
+       takes x16 on the 15 good lanes A to B, which stops the run at the lane count assertion of
+       ``ag_train_map``. With assertions off, the wire monitor fails the test at the same training. The kill
+       depends on these bits: on a seed where all four are 0 no test can see the fault, which is why the seed is
+       fixed.
    * - M23
      - replay read stage valid out of reset
      - proved from reset. Beat 0 of the stage takes unknown data in reset and is rewritten by the fetch before
@@ -915,9 +930,10 @@ The survivors of the first runs were handled as follows.
      - proved with eqy. The default stands only when no event is valid, where no restart is taken.
    * - M28
      - R class ready flag high out of reset
-     - proved from reset. The flag differs only in reset and the first cycle after, when ``ag_rxbuf`` holds no
-       R message and so does not read it. eqy shows that every other net of ``ag_axi_sub`` is unchanged, which
-       takes about half an hour.
+     - proved from reset. The miter drives both copies of ``ag_axi_sub`` with the same free inputs and checks
+       every output in every cycle, the flag apart. The flag differs only in reset and the first cycle after,
+       when ``ag_rxbuf`` holds no R message and so does not read it. Lemmas that every other register holds
+       the same value in both copies make an induction of depth 1 enough.
 
 CI
 --
@@ -937,8 +953,5 @@ instead of building a base copy first. A fault then recompiles only the files it
 compiles of a ``make ci`` came from the cache). The unit benches are compiled at ``-O0``, because their tests
 run for seconds and the compile time dominates.
 
-``make mutants-ci`` runs the rows of ``ag_lane``, ``ag_rxbuf``, ``ag_flit``, ``ag_wrr``, ``ag_credit``,
-``ag_proto``, ``ag_regs``, ``ag_replay`` and ``ag_time``, whose rows are all killed, proved or waived. The rows
-of ``ag_train`` stay out while M19 survives, and those of ``ag_axi`` because the proof of M28 takes about half
-an hour. The README gives the results of the
-runs that were made.
+``make mutants-ci`` runs the rows of every unit whose rows are all killed, proved or waived (``MUTANT_CI_UNITS``
+in the Makefile), which is every unit of the table. The README gives the results of the runs that were made.

@@ -160,14 +160,14 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 | M16 | ag_wrr | killed | lanes and the message rate tests |
 | M17 | ag_credit | waived, proved equivalent with eqy | |
 | M18 | ag_lane | waived as equivalent | |
-| M19 | ag_train | survived on seed 135 (the bit read past the mask is 0 on that seed, see known issues) | lanes_edge |
+| M19 | ag_train | killed on seed 138 (lane count assertion). The fault adds the bit just past a lane mask to a lane count, and Verilator gives that bit a random value fixed per run. Where it is 0 the fault changes nothing, so the kill needs a seed on which it is 1 for at least one of the four counts (two per die), as it is on 138 | lanes_oneway |
 | M20 | ag_train | killed | link_x16 and every other test |
 | M23 | ag_replay | proved equivalent from reset | `prove.sh M23` |
 | M24 | ag_replay | killed | ag_replay testbench |
 | M25 | ag_replay | proved equivalent with eqy | `prove.sh M25` |
 | M26 | ag_replay | killed | link_x16 |
 | M27 | ag_axi | killed | axi_peer_reset |
-| M28 | ag_axi | proved equivalent from reset, with the receive buffer that reads the flag | `prove.sh M28` |
+| M28 | ag_axi | proved equivalent from reset, every other output of `ag_axi_sub` compared and the flag checked through the receive buffer that reads it | `prove.sh M28` |
 | M29 | ag_axi | killed | axi_resp_drop |
 | M30 | ag_axi | killed | axi_random |
 | M31 | ag_rxbuf | killed | ag_rxbuf testbench |
@@ -189,11 +189,9 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
 | The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
-| The AXI bridge's planted faults are not in `make mutants-ci` | All four rows are killed or proved, but the proof of M28 (a reset value) takes about 29 minutes, over the 15-minute limit of a fault run. |
 | A header that reaches `ag_replay` in the cycle of a replay timeout is not taken | Its ack is taken from the next header, so nothing is lost while the link stays up. Before a peer reset it can be the last ack, and the survivor then counts one flit's transfers as dropped that the peer had received. Seen by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
-| Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
 | `make ci` has not been timed on a two-core machine | The 67 minutes of processor time of the 8-core run suggest about 35 to 40 minutes on two cores, inside the 120-minute limit, but that has not been measured. |
