@@ -647,12 +647,14 @@ The state is shown in ``STATUS.state``. Lanes are described under Lanes above.
      - off
      - ``BACKOFF`` cycles have passed, to request
 
-``CTRL.link_en`` at 0 moves every state to disabled at once. A ``CTRL.retrain`` request moves any state from
-request to up back to request. A new train request or a retrain message from the peer does the same in any
-state from pattern to up. In request a new train request replaces the held one, and a retrain message is
-ignored. A step that lasts ``TRAIN_TIMEOUT`` cycles or more, in any state from request to link-up, fails and
-goes to back-off. The step timer restarts at every state change and at every restart of the training. Every
-entry to request drops everything held from the peer, except the train request that caused the restart.
+``CTRL.link_en`` at 0 moves every state to disabled at once, without passing through another state. The state
+register takes the bit one edge after ``CTRL`` does. After a write that clears it in access cycle A,
+``STATUS.state`` still shows the old state in A + 1 and is disabled from A + 2. A ``CTRL.retrain`` request moves
+any state from request to up back to request. A new train request or a retrain message from the peer does the
+same in any state from pattern to up. In request a new train request replaces the held one, and a retrain
+message is ignored. A step that lasts ``TRAIN_TIMEOUT`` cycles or more, in any state from request to link-up,
+fails and goes to back-off. The step timer restarts at every state change and at every restart of the training.
+Every entry to request drops everything held from the peer, except the train request that caused the restart.
 
 Acceptance and resend
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1196,8 +1198,12 @@ the next link-up is certain to be cold, so nothing outstanding can complete. It 
 ``STATUS.axi_down``.
 
 On entry the subordinate port completes every tracked transaction with SLVERR as at a cold link-up, and drops
-R and B received from then on. ``STATUS.axi_down`` is set in the same cycle as the state that causes it. While
-the link is down for good the port accepts new AW and AR at once (with ``CTRL.axi_en`` at 1 and a free
+R and B received from then on. ``STATUS.axi_down`` is set in the same cycle as the state that causes it. An R
+beat or a B that is on the port in the entry cycle was loaded while the link was still up. Like any beat
+already presented it stays and completes unchanged, so one read (when that beat is its last) and one write can
+complete normally from the entry cycle on.
+
+While the link is down for good the port accepts new AW and AR at once (with ``CTRL.axi_en`` at 1 and a free
 tracker), without waiting for the completions under way, and answers each with SLVERR behind them in
 acceptance order: a read gets ``len + 1`` SLVERR beats, and a write gets its W beats accepted and dropped and
 then one SLVERR B. The rule that new requests wait for the SLVERR completions applies only once the link is
