@@ -494,6 +494,15 @@ next two markers are right on every active lane (code, logical lane and count). 
 one before that restarts the deskew. With clean markers on every active lane, the receiver locks within 256
 cycles of the first align-mode marker reaching it.
 
+Receive lanes after flits. When a die leaves the flit states (ping, link-up and up) for any other state, its
+transmit lanes follow the new state at once, but its receive lanes go on taking flits for 64 cycles. This
+covers the flits that the peer sent whole before it stopped and that are still on the wire, up to the wire
+limit, the skew and the receive path. Their headers are used as set out under Replay, so an ack that the peer
+sent just before a reset is taken even when its first training message arrives on the sideband ahead of those
+flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit that
+fails its checks is counted as a CRC error as usual. A die in request moves to pattern only after these 64
+cycles.
+
 Training and link states
 ------------------------
 
@@ -617,7 +626,8 @@ The state is shown in ``STATUS.state``. Lanes are described under Lanes above.
    * - 2
      - request
      - off
-     - the die holds the peer's train request and the peer holds its own, to pattern
+     - the die holds the peer's train request, the peer holds its own, and the receive lanes have stopped
+       taking flits (see Lanes), to pattern
    * - 3
      - pattern
      - pattern
@@ -1006,6 +1016,8 @@ A reset of die A is a cold link-up for die B. It loses these transfers and no ot
      - not counted
 
 An acknowledgement counts here when it reached B before the cold link-up, in a good flit or in a nak word.
+B takes the acks of every good flit that A sent whole before its reset, whatever the sideband delay, because
+its receive lanes keep taking flits for a while after it leaves up (see Lanes).
 The counters follow this rule, so a transfer that A delivered but had not yet acknowledged to B is counted
 although it was not lost. Both counts can be predicted from the wire and the ports alone. AXI transactions cut by a cold link-up are completed as set out
 under AXI4 ports and are not counted.

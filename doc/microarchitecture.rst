@@ -180,6 +180,21 @@ holds until the mode leaves align and flit. Marker errors are counted only after
 data and nak cycles and fires after ``max(2 x am_interval_i, 64)`` of them. The floor of 64 keeps short
 intervals at x4, where a flit with its marker takes 17 cycles, from raising false errors.
 
+The receive side has its own mode register. It follows ``mode_i`` except when the mode drops from flit to off,
+where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignment, deskew, framing and receive
+lane maps are kept meanwhile, so the peer's last flits still on the wire come out as beats and their headers
+reach ``ag_replay``. A peer that resets can get its first train request to us over a short sideband before its
+last flits have crossed a long wire, and without the drain their acks were lost. The one-way delay measured in
+the top-level tests is the wire delay plus 9 cycles with up to 96 UI of skew, so the last beat of a flit whose
+last word left the peer before it stopped arrives within about 55 cycles at the 40-cycle wire limit, inside the
+64 cycles at every width.
+
+``rx_flit_mode_o`` falls a few cycles after the drain ends, and ``ag_train`` waits for that before it leaves
+request, so the receive lanes never change to pattern in the middle of a drain. ``rx_locked_o`` is held low
+during the drain, so ``STATUS.locked`` still falls when the flit states end. Any other mode that does arrive
+during a drain ends it. The receive side then passes through off for one cycle, so the alignment restarts, and
+its outputs are held low for eight cycles while the old words leave the pipeline.
+
 The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
 is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
 The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
@@ -191,12 +206,13 @@ Storage and checks
 The deskew holds 18 x 8 words of 32 bits in flops. The unit has 18 transmit scramblers, 18 pattern checkers
 and 16 descramblers.
 
-Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly
-``LaneTxLat`` cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker
-together, no gap in the flit word stream, a data word with the flit start after every flit-mode marker, no
-deskew overflow or underflow, the first released word is the start marker, one-to-one lane maps, offset held
-once locked, the newest bits of an aligned word three cycles after they entered, one word class per cycle
-after the vote, and known values on ready, lock and lane outputs.
+Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly ``LaneTxLat``
+cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker together, no gap
+in the flit word stream, a data word with the flit start after every flit-mode marker, no deskew overflow or
+underflow, the first released word is the start marker, a receive mode that differs from the transmit mode only
+in a drain or on its way out of one, one-to-one lane maps, offset held once locked, the newest bits of an
+aligned word three cycles after they entered, one word class per cycle after the vote, and known values on
+ready, lock and lane outputs.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
 register-to-register path is 29 two-input gates in ``ag_lane_tx`` (marker interval compare), 27 in
@@ -233,6 +249,9 @@ Each state sends one burst of messages. A 5-bit burst index walks the messages o
 which the sideband takes a message, and a 9-bit counter restarts the burst 256 cycles after it ended. The
 burst also restarts on entry to a state and when the own result or the own lock appears. A retrain started by
 this die is remembered with the old attempt and echo and sent once at the head of the request burst.
+
+Request moves to pattern only with ``rx_flit_mode_i`` low. After the flit states this holds request until the
+receive drain of ``ag_lane`` is over, and at a first training the input is already low.
 
 .. list-table:: Training pipelines
    :header-rows: 1

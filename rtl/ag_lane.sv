@@ -51,8 +51,8 @@ module ag_lane
 );
   // CONFIGURATION REGISTERS
   lane_mode_e        mode_q;
-  lane_mode_e        mode_last_q;
   width_e            width_q;
+  width_e            rx_width_q;
   logic       [15:0] am_interval_q;
   logic       [ 7:0] pattern_err_max_q;
   logic              pattern_clear_q;
@@ -92,10 +92,63 @@ module ag_lane
     end
   end
 
+  // RECEIVE MODE
+  // The receive side stays in flit mode for RxDrainCycles after the flit states end, covering a flit that
+  // left the peer just before it stopped and is still on the wire. A peer that resets can reach us over the
+  // sideband ahead of its last flits, and their acks must still be taken.
+  localparam int unsigned RxDrainCycles = 64;
+  localparam int unsigned DrainW = $clog2(RxDrainCycles + 1);
+  localparam int unsigned QuietCycles = 8;
+
+  lane_mode_e              rx_mode_q;
+  lane_mode_e              rx_mode_last_q;
+  logic       [DrainW-1:0] drain_q;
+  logic       [       3:0] quiet_q;
+  logic                    draining;
+  logic                    drain_cut;
+  logic                    rx_quiet;
+
+  // A new mode ends a drain early. The receive side then passes through off, so the alignment restarts, and
+  // its outputs stay low while the old words leave the pipeline.
+  assign draining  = (rx_mode_q == LANE_FLIT) && (mode_q == LANE_OFF);
+  assign drain_cut = draining && (mode_i != LANE_OFF);
+  assign rx_quiet  = drain_cut || (quiet_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q        <= '0;
+      quiet_q        <= '0;
+      rx_mode_q      <= LANE_OFF;
+      rx_mode_last_q <= LANE_OFF;
+    end else begin
+      if (mode_i == LANE_FLIT) begin
+        drain_q <= DrainW'(RxDrainCycles);
+      end else if (mode_i != LANE_OFF) begin
+        drain_q <= '0;
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
+      end
+
+      if (drain_cut) begin
+        quiet_q <= 4'(QuietCycles);
+      end else if (quiet_q != '0) begin
+        quiet_q <= quiet_q - 1'b1;
+      end
+
+      if (drain_cut) begin
+        rx_mode_q <= LANE_OFF;
+      end else if (mode_i == LANE_OFF && drain_q != '0) begin
+        rx_mode_q <= LANE_FLIT;
+      end else begin
+        rx_mode_q <= mode_i;
+      end
+      rx_mode_last_q <= rx_mode_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q            <= LANE_OFF;
-      mode_last_q       <= LANE_OFF;
       width_q           <= WIDTH_X4;
       am_interval_q     <= '0;
       pattern_err_max_q <= '0;
@@ -103,12 +156,12 @@ module ag_lane
       tx_sel_q          <= '0;
       tx_logical_q      <= '0;
       tx_active_q       <= '0;
+      rx_width_q        <= WIDTH_X4;
       rx_sel_q          <= '0;
       rx_expect_q       <= '0;
       rx_active_q       <= '0;
     end else begin
       mode_q            <= mode_i;
-      mode_last_q       <= mode_q;
       width_q           <= width_i;
       am_interval_q     <= am_interval_i;
       pattern_err_max_q <= pattern_err_max_i;
@@ -116,9 +169,13 @@ module ag_lane
       tx_sel_q          <= tx_sel_d;
       tx_logical_q      <= tx_logical_d;
       tx_active_q       <= tx_active_d;
-      rx_sel_q          <= rx_sel_d;
-      rx_expect_q       <= rx_expect_d;
-      rx_active_q       <= rx_active_d;
+      // the receive lanes keep the old maps until a drain is over
+      if (!draining) begin
+        rx_width_q  <= width_i;
+        rx_sel_q    <= rx_sel_d;
+        rx_expect_q <= rx_expect_d;
+        rx_active_q <= rx_active_d;
+      end
     end
   end
 
@@ -153,18 +210,18 @@ module ag_lane
   logic [NumLanes-1:0]            aligned;
 
   // ALIGN and FLIT share one alignment, so the delay stays fixed across that change
-  assign linked_modes  = ((mode_q == LANE_ALIGN) || (mode_q == LANE_FLIT)) &&
-                         ((mode_last_q == LANE_ALIGN) || (mode_last_q == LANE_FLIT));
-  assign align_restart = (mode_q != mode_last_q) && !linked_modes;
+  assign linked_modes  = ((rx_mode_q == LANE_ALIGN) || (rx_mode_q == LANE_FLIT)) &&
+                         ((rx_mode_last_q == LANE_ALIGN) || (rx_mode_last_q == LANE_FLIT));
+  assign align_restart = (rx_mode_q != rx_mode_last_q) && !linked_modes;
 
   for (genvar p = 0; p < NumLanes; p++) begin : gen_rx
     ag_lane_rx u_rx (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .lane_i           (lane_rx_i[p]),
-        .mode_i           (mode_q),
+        .mode_i           (rx_mode_q),
         .restart_i        (align_restart),
-        .pattern_clear_i  (pattern_clear_q && (mode_q == LANE_PATTERN)),
+        .pattern_clear_i  (pattern_clear_q && (rx_mode_q == LANE_PATTERN)),
         .expect_lane_i    (rx_expect_q[p]),
         .pattern_err_max_i(pattern_err_max_q),
         .word_o           (aligned_word[p]),
@@ -181,7 +238,7 @@ module ag_lane
   logic                           deskew_valid;
   logic [         6:0]            deskew_count;
 
-  assign deskew_run = ((mode_q == LANE_ALIGN) || (mode_q == LANE_FLIT)) && !align_restart;
+  assign deskew_run = ((rx_mode_q == LANE_ALIGN) || (rx_mode_q == LANE_FLIT)) && !align_restart;
 
   ag_lane_deskew u_deskew (
       .clk_i        (clk_i),
@@ -198,26 +255,41 @@ module ag_lane
   );
 
   // UNMAP, CONTROL WORDS AND BEATS
+  logic                locked;
+  logic                flit_mode;
+  logic                beat_valid;
+  logic                flit_arrive;
+  logic                nak_valid;
+  logic [NumLanes-1:0] marker_err;
+
   ag_lane_destripe u_destripe (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .width_i      (width_q),
+      .width_i      (rx_width_q),
       .am_interval_i(am_interval_q),
       .lane_sel_i   (rx_sel_q),
       .word_i       (deskew_word),
       .valid_i      (deskew_valid),
       .count_i      (deskew_count),
       .restart_o    (deskew_restart),
-      .locked_o     (rx_locked_o),
-      .flit_mode_o  (rx_flit_mode_o),
+      .locked_o     (locked),
+      .flit_mode_o  (flit_mode),
       .beat_o       (rx_beat_o),
-      .beat_valid_o (rx_beat_valid_o),
+      .beat_valid_o (beat_valid),
       .beat_sof_o   (rx_beat_sof_o),
-      .flit_arrive_o(rx_flit_arrive_o),
-      .nak_valid_o  (rx_nak_valid_o),
+      .flit_arrive_o(flit_arrive),
+      .nak_valid_o  (nak_valid),
       .nak_seq_o    (rx_nak_seq_o),
-      .marker_err_o (rx_marker_err_o)
+      .marker_err_o (marker_err)
   );
+
+  // no stale lock while the mode is off
+  assign rx_locked_o      = locked && !rx_quiet && !draining;
+  assign rx_flit_mode_o   = flit_mode && !rx_quiet;
+  assign rx_beat_valid_o  = beat_valid && !rx_quiet;
+  assign rx_flit_arrive_o = flit_arrive && !rx_quiet;
+  assign rx_nak_valid_o   = nak_valid && !rx_quiet;
+  assign rx_marker_err_o  = rx_quiet ? '0 : marker_err;
 
   // ASSERTIONS
   for (genvar p = 0; p < NumLanes; p++) begin : gen_map_check
@@ -234,6 +306,9 @@ module ag_lane
 `endif
   `AG_ASSERT(ValidWhenReady,
              (mode_i == LANE_FLIT) && (mode_q == LANE_FLIT) && tx_beat_ready_o |-> tx_beat_valid_i)
+  `AG_ASSERT(
+      RxDrainOnlyAfterFlits,
+      rx_mode_q != mode_q |-> (rx_mode_q == LANE_FLIT && mode_q == LANE_OFF) || rx_mode_q == LANE_OFF)
   `AG_ASSERT_KNOWN(LockedKnown, rx_locked_o)
   `AG_ASSERT_KNOWN(ReadyKnown, tx_beat_ready_o)
 

@@ -355,7 +355,10 @@ module ag_train
           fail = 1'b1;
         end else begin
           case (state_q)
-            LS_REQUEST: if (peer_req_q && peer_holds_q && !rx_new_request) state_d = LS_PATTERN;
+            // The receive lanes finish the peer's last flits before they take the pattern.
+            LS_REQUEST: begin
+              if (peer_req_q && peer_holds_q && !rx_new_request && !rx_flit_mode_i) state_d = LS_PATTERN;
+            end
             LS_PATTERN: if (result_ready && peer_result_q) state_d = LS_RESULT;
             LS_RESULT:  if (map_done) state_d = LS_ALIGN;
             LS_ALIGN:   if (rx_locked_i && peer_locked_q) state_d = LS_PING;
