@@ -500,8 +500,8 @@ covers the flits that the peer sent whole before it stopped and that are still o
 limit, the skew and the receive path. Their headers are used as set out under Replay, so an ack that the peer
 sent just before a reset is taken even when its first training message arrives on the sideband ahead of those
 flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit that
-fails its checks is counted as a CRC error as usual. A die in request moves to pattern only after these 64
-cycles.
+fails its checks is counted as a CRC error as usual. A die in request does not move to pattern while its
+receive lanes still take flits.
 
 Training and link states
 ------------------------
