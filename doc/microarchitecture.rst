@@ -63,7 +63,8 @@ The lane unit is split by job:
 
 Every configuration input (mode, width, maps, reversal, marker interval, pattern limits) is registered once in
 ``ag_lane``. The maps become one-hot selects in that register stage, so the 18-way lane multiplexers on both
-sides are AND-OR trees with static selects.
+sides are AND-OR trees with static selects. Only the receive drain (see Receive) also decodes ``mode_i``
+before its register, which puts a few gates between the mode register of ``ag_train`` and the receive outputs.
 
 Transmit
 ~~~~~~~~
