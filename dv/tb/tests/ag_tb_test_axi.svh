@@ -631,6 +631,55 @@ endtask
 // Die A clears CTRL.link_en with reads and writes of its own open. They end with SLVERR at once, and requests
 // taken while the link stays down are answered with SLVERR as well. After the link is enabled again both dies
 // come up cold and traffic runs normally.
+// The write of link_en takes effect at its completing edge and the link state follows at the next edge, so
+// die A is down for good from the second cycle after that edge. From then on the only responses without SLVERR
+// allowed on die A are the R beat and the B already on its subordinate port in that entry cycle.
+longint unsigned down_entry;
+bit down_watch;
+int unsigned down_reads_ok;
+int unsigned down_writes_ok;
+int unsigned down_late_shown;
+string down_text;
+
+// Samples at the falling edge, where the port holds the values of the cycle, and notes for every normal
+// completion the cycle its beat first appeared.
+task automatic down_watcher();
+  longint unsigned r_since;
+  longint unsigned b_since;
+  bit r_shown;
+  bit b_shown;
+  r_shown = 0;
+  b_shown = 0;
+  r_since = 0;
+  b_since = 0;
+  while (down_watch) begin
+    @(negedge clk);
+    if (g_die[0].s_rvalid === 1'b1 && !r_shown) begin
+      r_shown = 1;
+      r_since = cycle;
+    end
+    if (g_die[0].s_bvalid === 1'b1 && !b_shown) begin
+      b_shown = 1;
+      b_since = cycle;
+    end
+    if (cycle >= down_entry && g_die[0].s_rvalid === 1'b1 && g_die[0].s_rready === 1'b1 &&
+        g_die[0].s_rresp !== AxiSlvErr) begin
+      if (g_die[0].s_rlast === 1'b1) down_reads_ok++;
+      if (r_since > down_entry) down_late_shown++;
+      down_text = {down_text, $sformatf(" R id=%02h last=%0b shown %0d taken %0d", g_die[0].s_rid,
+                                        g_die[0].s_rlast, r_since, cycle)};
+    end
+    if (cycle >= down_entry && g_die[0].s_bvalid === 1'b1 && g_die[0].s_bready === 1'b1 &&
+        g_die[0].s_bresp !== AxiSlvErr) begin
+      down_writes_ok++;
+      if (b_since > down_entry) down_late_shown++;
+      down_text = {down_text, $sformatf(" B id=%02h shown %0d taken %0d", g_die[0].s_bid, b_since, cycle)};
+    end
+    if (g_die[0].s_rvalid === 1'b1 && g_die[0].s_rready === 1'b1) r_shown = 0;
+    if (g_die[0].s_bvalid === 1'b1 && g_die[0].s_bready === 1'b1) b_shown = 0;
+  end
+endtask
+
 task automatic test_axi_link_down();
   logic [31:0] value;
   longint unsigned start;
@@ -638,6 +687,7 @@ task automatic test_axi_link_down();
   int unsigned open_at_disable;
   int unsigned slverr_at_disable;
   int unsigned ok_at_disable;
+  int unsigned ok_while_down;
   int unsigned answered_down;
   int unsigned done_before;
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
@@ -652,7 +702,18 @@ task automatic test_axi_link_down();
   axi_ready_check[DieB] = 0;
   axi_model.link_disabled(DieA);
   ok_at_disable = axi_done(0);
+  down_entry = '1;
+  down_watch = 1;
+  down_reads_ok = 0;
+  down_writes_ok = 0;
+  down_late_shown = 0;
+  down_text = "";
+  fork
+    down_watcher();
+  join_none
   reg_write(DieA, RegCtrl, ctrl_value(1'b0, WIDTH_X16, 1'b0));
+  // the write returns at the falling edge after its completing edge
+  down_entry = cycle + 1;
   slverr_at_disable = axi_model.reads_slverr[0] + axi_model.writes_slverr[0];
   reg_read(DieA, RegStatus, value);
   if (!value[StatusAxiDown] || value[StatusStateLsb+:4] != 4'(LS_DISABLED))
@@ -666,9 +727,10 @@ task automatic test_axi_link_down();
   if (axi_model.reads_slverr[0] + axi_model.writes_slverr[0] < open_at_disable + 20)
     tb_error($sformatf("die A: %0d SLVERR completions while down for good, %0d were open and new requests came",
                        axi_model.reads_slverr[0] + axi_model.writes_slverr[0], open_at_disable));
-  if (axi_done(0) > ok_at_disable + 1)
-    tb_error($sformatf("die A: %0d transactions completed normally while the link was down for good",
-                       axi_done(0) - ok_at_disable));
+  if (down_late_shown != 0 || down_reads_ok > 1 || down_writes_ok > 1)
+    tb_error($sformatf({"die A: %0d reads and %0d writes completed normally after entry to link down for good ",
+                        "at cycle %0d, %0d responses first shown after that cycle:%s"}, down_reads_ok,
+                       down_writes_ok, down_entry, down_late_shown, down_text));
   g_die[0].u_axi_mgr.enable = 0;
   start = cycle;
   while (axi_model.outstanding(0) != 0 && cycle - start < 20000) @(posedge clk);
@@ -676,6 +738,8 @@ task automatic test_axi_link_down();
     tb_error($sformatf("die A: %0d transactions still open while down for good", axi_model.outstanding(0)));
 
   // enabled again: a cold link-up, then normal service
+  down_watch = 0;
+  ok_while_down = axi_done(0) - ok_at_disable;
   reg_write(DieA, RegCtrl, ctrl_value(1'b1, WIDTH_X16, 1'b0));
   wait_link_up(200000, relink);
   axi_model.force_cold[0] = 0;
@@ -692,8 +756,9 @@ task automatic test_axi_link_down();
     tb_error($sformatf("axi: %0d transactions completed after the link came back", axi_done(0) + axi_done(1) - done_before));
   axi_counter_check();
   health_check(0);
-  figures = $sformatf("open_at_disable=%0d answered_while_down=%0d relink=%0d after=%0d %s", open_at_disable,
-                      answered_down, relink, axi_done(0) + axi_done(1) - done_before, axi_figures());
+  figures = $sformatf("open_at_disable=%0d normal_before_entry=%0d normal_after_entry r/w=%0d/%0d answered_while_down=%0d relink=%0d after=%0d %s",
+                      open_at_disable, ok_while_down - down_reads_ok - down_writes_ok, down_reads_ok,
+                      down_writes_ok, answered_down, relink, axi_done(0) + axi_done(1) - done_before, axi_figures());
 endtask
 
 // RESPONSES DROPPED BY THE MANAGER PORT
