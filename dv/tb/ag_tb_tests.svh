@@ -436,6 +436,8 @@ class ag_tb_tests;
 
   // AXI bridge
   `include "tests/ag_tb_test_axi.svh"
+  `include "tests/ag_tb_test_axi_iso.svh"
+  `include "tests/ag_tb_test_reset_overtake.svh"
   `include "tests/ag_tb_test_regs.svh"
 
   // receive buffer
@@ -545,6 +547,10 @@ class ag_tb_tests;
       "axi_reset_b":     test_axi_die_reset(DieB);
       "axi_link_down":   test_axi_link_down();
       "axi_resp_drop":   test_axi_resp_drop();
+      "axi_w_stall":     test_axi_w_stall(WIDTH_X16);
+      "axi_w_stall_x4":  test_axi_w_stall(WIDTH_X4);
+      "reset_overtake_a": test_reset_overtake(DieA);
+      "reset_overtake_b": test_reset_overtake(DieB);
       "time_sync":       test_time_sync();
       "regs":            test_regs();
       "regs_saturate":   test_regs_saturate();

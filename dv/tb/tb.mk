@@ -62,6 +62,9 @@ TB_TESTS += axi_goodput:151
 TB_TESTS += axi_reset_a:161 axi_reset_b:162
 TB_TESTS += axi_link_down:163 axi_resp_drop:164
 TB_TESTS += regs:171 regs_saturate:172
+TB_TESTS += axi_w_stall:181 axi_w_stall_x4:182
+TB_TESTS += reset_overtake_a:191 reset_overtake_a:192 reset_overtake_a:193
+TB_TESTS += reset_overtake_b:194 reset_overtake_b:195 reset_overtake_b:196
 
 # receive buffer
 TB_TESTS += coh_data_mix:111
@@ -90,8 +93,11 @@ TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x
 # det_x4 shows one B>A beat 10 cycles late near the end of its run, and time_marker does not reach a sync
 # or acknowledge flit with a marker one flit ahead on its seed
 TB_KNOWN_FAIL := det_x4:403 time_marker:414
-# axi_link_down sees two normal completions after link_en is cleared on this seed, one more than it allows
-TB_KNOWN_FAIL += axi_link_down:163
+# a stalled W at x16 leaves the A>B coherence snoop class below half its rate
+TB_KNOWN_FAIL += axi_w_stall:181
+# the survivor of a reset counts more drops than the reset table allows when the sideband overtakes the lanes
+TB_KNOWN_FAIL += reset_overtake_a:191 reset_overtake_a:192 reset_overtake_a:193
+TB_KNOWN_FAIL += reset_overtake_b:194 reset_overtake_b:195 reset_overtake_b:196
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.
