@@ -68,6 +68,16 @@ task automatic wstall_window(input int unsigned length, output wstall_count_t st
   for (int k = 0; k < WStallClasses; k++) step[k] = at_end[k] - at_start[k];
 endtask
 
+function automatic string wstall_rates(input wstall_count_t during, input wstall_count_t unstalled,
+                                       input int unsigned window);
+  string text;
+  text = "";
+  for (int k = 0; k < WStallClasses; k++)
+    text = {text, $sformatf("%s%s %.3f, %.3f", (k == 0) ? "" : "; ", wstall_name(k), real'(during[k]) / real'(window),
+                            real'(unstalled[k]) / real'(window))};
+  return text;
+endfunction
+
 task automatic test_axi_w_stall(input width_e max_width);
   int unsigned window;
   wstall_count_t step;
@@ -75,6 +85,9 @@ task automatic test_axi_w_stall(input width_e max_width);
   wstall_count_t stall_min;
   wstall_count_t after;
   int unsigned writes_open;
+  int unsigned heads;
+  int unsigned data;
+  int unsigned data_most;
   string text;
   window = (max_width == WIDTH_X16) ? 2000 : 4000;
   bring_up_longest(max_width);
@@ -101,14 +114,18 @@ task automatic test_axi_w_stall(input width_e max_width);
   g_die[1].u_axi_mem.w_ready_pct = 0;
   repeat (window / 2) @(posedge clk);
   for (int k = 0; k < WStallClasses; k++) stall_min[k] = '1;
+  data_most = 0;
   for (int w = 0; w < WStallWindows; w++) begin
     wstall_window(window, step);
+    store_used(DieB, heads, data);
+    if (data > data_most) data_most = data;
     for (int k = 0; k < WStallClasses; k++) if (step[k] < stall_min[k]) stall_min[k] = step[k];
     if (step[14] != 0) tb_error($sformatf("die B's memory took %0d W beats with WREADY held low", step[14]));
     for (int k = 0; k < WStallClasses; k++)
       if (wstall_checked(k) && 2 * step[k] < free_run[k])
-        tb_error($sformatf("%s moved %0d in window %0d of %0d cycles of the W stall, %0d per window before it",
-                           wstall_name(k), step[k], w, window, free_run[k]));
+        tb_error($sformatf({"%s at %.3f per cycle in window %0d of the W stall, %.3f before it. Per cycle in ",
+                            "this window, before: %s"}, wstall_name(k), real'(step[k]) / real'(window), w,
+                           real'(free_run[k]) / real'(window), wstall_rates(step, free_run, window)));
   end
   writes_open = axi_model.wr_out[0].size();
   if (writes_open != AxiTrackers)
@@ -125,8 +142,9 @@ task automatic test_axi_w_stall(input width_e max_width);
   text = "";
   for (int k = 0; k < WStallClasses; k++)
     text = {text, $sformatf("%s %0d/%0d/%0d, ", wstall_name(k), free_run[k], stall_min[k], after[k])};
-  figures = $sformatf("x%0d per %0d cycles before/stalled min/after: %swrites_open=%0d %s %s", width_lanes(max_width),
-                      window, text, writes_open, longest_figures(), axi_figures());
+  figures = $sformatf("x%0d per %0d cycles before/stalled min/after: %swrites_open=%0d B_data_used_max=%0d %s %s",
+                      width_lanes(max_width), window, text, writes_open, data_most, longest_figures(),
+                      axi_figures());
   axi_drain(60000);
   drain(20000);
   axi_counter_check();
