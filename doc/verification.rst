@@ -407,8 +407,9 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
    * - ``axi_link_down``
      - 163
      - ``CTRL.link_en`` cleared with 64 transactions open: ``STATUS.axi_down`` at once, open and new requests
-       end with SLVERR, then a cold link-up and normal traffic
-     - SLVERR answers while down
+       end with SLVERR, no response first shown after the entry completes normally, then a cold link-up and
+       normal traffic
+     - normal completions before and after the entry, SLVERR answers while down
    * - ``axi_resp_drop``
      - 164
      - die B's memory answers die A's 32 reads and 32 writes only after the cold link-up that die A's reset
@@ -425,6 +426,55 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
      - a 16-bit marker counter saturates at 0xFFFF under one inverted lane with markers at every flit, and a
        write clears it
      - cycles to saturate
+
+AXI isolation and reset counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stalled W class at the far manager port is the data class that holds the most entries of the far data
+store, so it is the hardest case of the isolation rule (Classes, credits and ordering in the interface
+specification). ``axi_w_stall`` runs AXI reads and writes in both directions beside saturated streams and
+coherence traffic (30% with data) on a 40-cycle wire, then holds WREADY of die B's memory low.
+
+* The rate of every class before the stall is the mean of two windows (2,000 cycles at x16, 4,000 at x4).
+  After half a window of settling, each of four stall windows must give every class at least half that rate.
+* Three classes are left out of the rate check because the stall holds them by the rules of the manager
+  port: A>B W itself, A>B AW (a ninth burst with W owed waits) and the B responses to die A's writes. The
+  memory must take no W beat during the stall, and die A must end it with all 32 write trackers busy.
+* Once W is taken again every class, those three included, must move within one window. The AXI and stream
+  models then check that every transfer arrived once and in order, and the clean-link counters stay zero.
+
+``reset_overtake_a`` and ``reset_overtake_b`` reset one die for 20 cycles under stream, coherence and AXI
+traffic with the wire drawn from 34 to 40 cycles and the sideband at 8 cycles in both directions. The reset
+die's first training message then reaches the survivor some 30 cycles ahead of the last flits it sent. Those
+flits arrive whole before the cold link-up, so their acks count by the reset table of the specification.
+``CNT_DROPPED`` and ``CNT_COH_LOST`` of the survivor must equal the transfers accepted before its cold
+link-up less those acknowledged in the last ack on the reset die's lanes, and both stay zero on the reset
+die. ``CNT_ABORTED`` must match the abort beats seen, ``CNT_LATE`` must be zero, and ``CNT_AXI_SLVERR`` and
+``CNT_AXI_WFILL`` must match the AXI model.
+
+``axi_link_down`` takes the entry to link down for good as the second cycle after the clock edge that
+completes the write of ``CTRL.link_en``, because ``CTRL`` takes the write at that edge and the link state
+follows one edge later. From the entry on, die A may complete a response without SLVERR only if it was
+already on ``s_axi_rvalid_o`` or ``s_axi_bvalid_o`` in the entry cycle, so at most one read and one write.
+A watcher samples the port at every falling edge and notes the cycle in which each beat first appeared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 44 24
+
+   * - Test
+     - Seeds
+     - Checks
+     - Figures
+   * - ``axi_w_stall``, ``axi_w_stall_x4``
+     - 181, 182
+     - every class but A>B W, AW and B>A B at least half its rate in every stall window, no W taken while
+       stalled, 32 write trackers busy, all classes moving after the stall, AXI and stream models clean
+     - per class: mean before, least stalled window, window after; most data entries used at die B
+   * - ``reset_overtake_a``, ``reset_overtake_b``
+     - 191 to 193, 194 to 196
+     - drop counts of the survivor exactly, zero on the reset die, aborted, late, SLVERR and fill counters
+     - counts and their expected values, wire and sideband delays
 
 Deterministic latency
 ~~~~~~~~~~~~~~~~~~~~~

@@ -102,6 +102,7 @@ delayed lane, with the other lanes' skew on top.
 | One-slot coherence classes at x4 with one class stalled at the far die | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.234; request stalled: snoop 0.312 to 0.214, response 0.312 to 0.244 | `make test-top` (coh_stall_x4) |
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Stream, coherence and AXI classes with the far coherence response port, then the far request port, stalled | at least half the rate before the stall | every class in both directions, checked per 4,000-cycle window | `make test-top` (axi_isolation) |
+| AXI reads and writes, streams and coherence classes (30% with data) both ways with W held at the far manager port, 40-cycle wire | at least half the rate before the stall, per window (2,000 cycles at x16, 4,000 at x4) | x4: every class at 65% or more of its rate before the stall in its worst window. x16: R and stream keep their rate, A>B coherence snoop falls to 39 to 47% (known failure) | `make test-top` (axi_w_stall, axi_w_stall_x4) |
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 95.6% (1.848 against 1.934 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 35, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 121, 128, 144 cycles | 73, 77, 76 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
@@ -126,7 +127,7 @@ delayed lane, with the other lanes' skew on top.
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 9 min 19 s for `bash .ci/run` in a fresh clone on an otherwise idle machine, 67 minutes of processor time (10 min 15 s in the run before, with the older run-time order) | `make ci` |
 
-`make test-top` runs 95 tests. In the last `bash .ci/run` 92 passed and the three known failures below failed (`det_x4`, `time_marker`, `axi_link_down` seed 163). `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
+`make test-top` runs 103 tests. In the last `bash .ci/run`, of the 95 tests then listed, 92 passed and three failed (`det_x4`, `time_marker` and `axi_link_down` seed 163, whose count of normal completions was then one too tight). The eight tests added since and `axi_link_down:163` were run alone with `make test-top TB_TESTS=...`: `axi_w_stall_x4` and `axi_link_down` pass, and `axi_w_stall` and the six `reset_overtake` runs are the known failures below. `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
 
 ## Planted faults
 
@@ -184,15 +185,14 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | --- | --- |
 | `det_x4` (use case one at x4, 500 retrains) is a known failure in `make test-top` | One beat from die B to die A is shown 10 cycles after its due time at cycle 1,220,950 of the run. The cause has not been looked into. `det_x16` and `det_x8` pass. |
 | `time_marker` is a known failure | The test does not reach a sync or acknowledge flit with a marker one flit ahead on seed 414, so that part of its R5 case is not shown. |
-| `axi_link_down` fails on seed 163 (known failure in `make test-top`): two transactions of die A complete normally after `CTRL.link_en` is cleared, where the test allows one (a response already on the port) | It passed before the pattern-test window fix, which made every link-up two cycles later and moved the traffic. Seeds 263 and 363 pass. Whether a response queued in the subordinate port at the entry to link down for good is shown normally against the specification, or the test's count is too tight, has not been decided. |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
-| The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
+| `reset_overtake_a` and `reset_overtake_b` are known failures on all six seeds: the reset counts miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With a 34 to 40-cycle wire, the sideband at 8 cycles, a 20-cycle reset and AXI traffic beside the streams, every seed counts 1 beat and 1 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
 | The AXI bridge's planted faults are not in `make mutants-ci` | All four rows are killed or proved, but the proof of M28 (a reset value) takes about 29 minutes, over the 15-minute limit of a fault run. |
 | A header that reaches `ag_replay` in the cycle of a replay timeout is not taken | Its ack is taken from the next header, so nothing is lost while the link stays up. Before a peer reset it can be the last ack, and the survivor then counts one flit's transfers as dropped that the peer had received. Seen by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
-| A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
+| `axi_w_stall` (W held at the far manager port at x16) is a known failure | The A>B coherence snoop class keeps 39 to 47% of its rate before the stall, where the isolation rule asks for half, and the request class 55%. Meanwhile the full-rate A>B stream rises from 168 to 255 beats per 2,000 cycles. Die B's data store holds at most 133 entries when read after each stall window, about the W reservation and cap, so the store itself is not full. The cause has not been found. `axi_w_stall_x4` passes. |
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
