@@ -430,9 +430,9 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
 AXI isolation and reset counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A stalled W class at the far manager port is the data class that holds the most entries of the far data
-store, so it is the hardest case of the isolation rule (Classes, credits and ordering in the interface
-specification). ``axi_w_stall`` runs AXI reads and writes in both directions beside saturated streams and
+A W class stalled at the far manager port keeps its reservation and cap of the far data store filled while
+the other data classes run, which tests the isolation rule (Classes, credits and ordering in the interface
+specification) on the store. ``axi_w_stall`` runs AXI reads and writes in both directions beside saturated streams and
 coherence traffic (30% with data) on a 40-cycle wire, then holds WREADY of die B's memory low.
 
 * The rate of every class before the stall is the mean of two windows (2,000 cycles at x16, 4,000 at x4).
@@ -450,7 +450,8 @@ flits arrive whole before the cold link-up, so their acks count by the reset tab
 ``CNT_DROPPED`` and ``CNT_COH_LOST`` of the survivor must equal the transfers accepted before its cold
 link-up less those acknowledged in the last ack on the reset die's lanes, and both stay zero on the reset
 die. ``CNT_ABORTED`` must match the abort beats seen, ``CNT_LATE`` must be zero, and ``CNT_AXI_SLVERR`` and
-``CNT_AXI_WFILL`` must match the AXI model.
+``CNT_AXI_WFILL`` must match the AXI model. The plusarg ``+sb_delay=N`` runs the same stimulus with a slower
+sideband for comparison.
 
 ``axi_link_down`` takes the entry to link down for good as the second cycle after the clock edge that
 completes the write of ``CTRL.link_en``, because ``CTRL`` takes the write at that edge and the link state
