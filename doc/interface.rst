@@ -397,7 +397,7 @@ The link supports a wire delay of up to 40 cycles in each direction, counted fro
 
 The reset values of the credit registers reserve 4 head credits for every class and 4 data credits for each data
 class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class at 140 shared
-head credits and 128 shared data credits. With both dies at these values and any wire delay up to 40 cycles:
+head credits and 108 shared data credits. With both dies at these values and any wire delay up to 40 cycles:
 
 * A class alone reaches its full rate at x16, which is one message per cycle for one-slot messages and three
   five-slot messages per flit (0.75 per cycle).
@@ -1752,7 +1752,7 @@ data fields read as zero and ignore writes.
      - 24:16
      - cap
      - RW
-     - 128
+     - 108
      - Most shared data entries class ``c`` may hold, pending. Read-only zero for classes 0, 2 and 4.
    * - 0x308 + 16c
      - HEAD_ACTIVEc (c = 0 to 8)
@@ -1766,7 +1766,7 @@ data fields read as zero and ignore writes.
      - 8:0, 24:16
      - reserved, cap
      - RO
-     - 4, 128
+     - 4, 108
      - ``DATA_CREDITc`` as advertised (zero for classes 0, 2 and 4).
    * - 0x390
      - POOL

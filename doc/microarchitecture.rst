@@ -881,15 +881,21 @@ the split stores and 132 head credits, a one-slot class alone at the 40-cycle wi
 We size the defaults on these figures:
 
 * A one-slot class alone at x16 needs about L head credits. Reserved 4 plus a head cap of 140 gives 144, which
-  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 132 data
-  credits.
+  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 112 data
+  credits (reserved 4 plus a data cap of 108).
 * The three coherence classes at x4 need about 0.94 x 186, so 175 head credits, out of up to 232 (the head pool
   and their reservations).
-* A stalled class holds at most 144 head and 132 data entries, which leaves 80 head and 104 data entries of the
-  pools. A single running class can then hold 83 head and 107 data entries (one less for a request class,
-  because of the bubble), and several running classes hold more. A class that ran at rate r before the stall
-  needs r L / 2 entries to keep half of it. That is at most 72 for a class alone, because r L never exceeded its
-  144 credits, and about 87 for the coherence classes together at x4.
+* A stalled one-slot class holds at most 144 head entries, which leaves 80 of the head pool. A stalled class
+  whose messages always carry data (W, R, stream) holds at most 112 data entries and as many heads, which
+  leaves 124 data and 112 head entries of the pools. A single running class can then hold at least 83 head
+  and 107 data entries (one less for a request class, because of the bubble), and several running classes
+  hold more. A class that ran at rate r before the stall needs r L / 2 entries to keep half of it. That is at
+  most 72 for a class alone, because r L never exceeded its 144 credits, and about 87 for the coherence
+  classes together at x4.
+* A stalled W also holds the AW messages of the bursts it blocks, 18 heads in ``axi_w_stall``. With a data
+  cap of 128 the two left 0 to 3 entries of the head pool while the R, stream and coherence classes ran, fewer
+  than the two a request class needs, so the responses took the last entries and the coherence snoops fell
+  to 40% of their rate. The cap of 108 leaves about 20 more entries in the pool.
 
 Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
 reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after

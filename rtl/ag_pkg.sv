@@ -326,7 +326,7 @@ package ag_pkg;
   localparam credit_count_t DefReserved = 9'd4;
   // a class alone at full rate at x16 on the longest wire, and half the rate of the others while one stalls
   localparam credit_count_t DefHeadCap = 9'd140;
-  localparam credit_count_t DefDataCap = 9'd128;
+  localparam credit_count_t DefDataCap = 9'd108;
   localparam credit_count_t DefHeadPool = credit_count_t'(RxBufDepth - NumClasses * 32'(DefReserved));
   localparam int unsigned NumDataClasses = $countones(DataClasses);
   localparam credit_count_t DefDataPool = credit_count_t'(RxBufDepth - NumDataClasses * 32'(DefReserved));

@@ -180,7 +180,7 @@
 #define AG_WEIGHT0_RESET        0x11111111u
 #define AG_WEIGHT1_RESET        0x1u
 #define AG_HEAD_CREDIT_RESET    0x008C0004u
-#define AG_DATA_CREDIT_RESET    0x00800004u
+#define AG_DATA_CREDIT_RESET    0x006C0004u
 #define AG_POOL_RESET           0x00E800DCu
 
 #endif

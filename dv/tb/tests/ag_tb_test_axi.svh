@@ -407,7 +407,7 @@ localparam int unsigned NewDataCap = 20;
 localparam int unsigned NewHeadPool = 200;
 localparam int unsigned NewDataPool = 210;
 localparam logic [31:0] DefHeadCredit = 32'h008C_0004;  // cap 140, reserved 4
-localparam logic [31:0] DefDataCredit = 32'h0080_0004;  // cap 128, reserved 4
+localparam logic [31:0] DefDataCredit = 32'h006c_0004;  // cap 108, reserved 4
 localparam logic [31:0] DefPool = 32'h00E8_00DC;       // data pool 232, head pool 220
 
 function automatic logic [31:0] credit_word(input int unsigned reserved, input int unsigned cap);

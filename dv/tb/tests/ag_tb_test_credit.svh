@@ -216,8 +216,8 @@ task automatic test_rate_longest(input width_e max_width);
   five = 0.0;
   stream = 0.0;
   bring_up_longest(max_width);
-  check_active(DieA, 4, 140, 4, 128, 220, 232, 1'b0);
-  check_active(DieB, 4, 140, 4, 128, 220, 232, 1'b0);
+  check_active(DieA, 4, 140, 4, 108, 220, 232, 1'b0);
+  check_active(DieB, 4, 140, 4, 108, 220, 232, 1'b0);
   start_store_watch();
 
   coh_classes(3'b001, 0);

@@ -38,9 +38,9 @@ function automatic void reset_table(output reg_expect_t table_out[$]);
   table_out.push_back('{RegDataUsed, 32'h0, '1});
   for (int c = 0; c < NumClasses; c++) begin
     table_out.push_back('{RegCredit0 + 12'(16 * c), 32'h008C_0004, '1});
-    table_out.push_back('{RegCredit0 + 12'(16 * c + 4), credit_has_data(c) ? 32'h0080_0004 : 32'h0, '1});
+    table_out.push_back('{RegCredit0 + 12'(16 * c + 4), credit_has_data(c) ? 32'h006c_0004 : 32'h0, '1});
     table_out.push_back('{RegCredit0 + 12'(16 * c + 8), 32'h008C_0004, '1});
-    table_out.push_back('{RegCredit0 + 12'(16 * c + 12), credit_has_data(c) ? 32'h0080_0004 : 32'h0, '1});
+    table_out.push_back('{RegCredit0 + 12'(16 * c + 12), credit_has_data(c) ? 32'h006c_0004 : 32'h0, '1});
   end
   for (logic [11:0] a = RegCntCrc; a <= RegCntSbDrop; a += 4) table_out.push_back('{a, 32'h0, '1});
   table_out.push_back('{RegCntReplayRetrain, 32'h0, '1});
