@@ -324,6 +324,12 @@ task automatic test_det_width(input width_e width);
     repeat (window) @(posedge clk);
   end
 
+  // The last draw can leave no N at or above the trained minimum, so acceptance stays closed and the
+  // sources could not drain. The mode is left first in that case.
+  if (!allowed[DieA] || !allowed[DieB]) begin
+    det_mode(DieA, 1'b0);
+    det_mode(DieB, 1'b0);
+  end
   det_stop();
   if (u_det_ab.checked < DetRetrains * 10)
     tb_error($sformatf("A>B: only %0d flagged beats checked over %0d retrains", u_det_ab.checked, DetRetrains));
