@@ -599,7 +599,9 @@ with ``rx_hdr_valid_i``.
 
 Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
 in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with
-another event is dropped, which is safe because every header repeats the cumulative ack. K classifies the
+another event stays in its IN register and is applied in the next cycle, unless a newer header replaces it.
+It can carry the last ack before a peer reset, so dropping it would make the survivor count a flit that the
+peer had received as dropped. K classifies the
 sequence against O and N as the specification sets out, moves O, and on a restart sets ``send_q``,
 invalidates the staged flit and stops the fetch in progress. ``send_q`` has one writer with this priority: a
 restart, then an ack beyond ``send_q``, then the increment of a take.

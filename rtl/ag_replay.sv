@@ -72,6 +72,8 @@ module ag_replay
   logic ev_hdr_q;
   logic ev_hdr_nak_q;
   logic [SeqW-1:0] ev_hdr_seq_q;
+  logic hdr_new;
+  logic hdr_held;
 
   logic [SeqW-1:0] next_q;  // N
   logic [SeqW-1:0] oldest_q;  // O
@@ -128,6 +130,11 @@ module ag_replay
   // message can overtake its last flits on the lanes. Only a header taken with the up flag set can restart.
   assign link_event = up_flag_i && !up_flag_q;
 
+  // A header that loses K to another event stays registered until K takes it, unless a newer header with
+  // its larger cumulative ack replaces it. Before a peer reset it can carry the last ack the survivor sees.
+  assign hdr_new  = rx_ack_valid_i && (rx_hdr_i.ack_kind != ACK_NONE);
+  assign hdr_held = ev_hdr_q && (ev_link_q || ev_nak_q || expire_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up_flag_q     <= 1'b0;
@@ -144,15 +151,19 @@ module ag_replay
       ev_link_seq_q <= peer_expected_seq_i;
       ev_nak_q      <= rx_nak_valid_i && up_flag_i && !cold_start_i;
       ev_nak_seq_q  <= rx_nak_seq_i;
-      ev_hdr_q      <= rx_ack_valid_i && (rx_hdr_i.ack_kind != ACK_NONE) && !cold_start_i;
-      ev_hdr_nak_q  <= rx_hdr_valid_i && (rx_hdr_i.ack_kind == ACK_NAK);
-      ev_hdr_seq_q  <= rx_hdr_i.ack_seq;
+      if (hdr_new || !hdr_held) begin
+        ev_hdr_q     <= hdr_new && !cold_start_i;
+        ev_hdr_nak_q <= rx_hdr_valid_i && (rx_hdr_i.ack_kind == ACK_NAK);
+        ev_hdr_seq_q <= rx_hdr_i.ack_seq;
+      end else begin
+        ev_hdr_q <= !cold_start_i;
+      end
     end
   end
 
   // K STAGE
-  // One event a cycle, in the order link-up, nak word, timeout, header. A header that meets another event is
-  // dropped, which is safe because the next header repeats the cumulative ack.
+  // One event a cycle, in the order link-up, nak word, timeout, header. A header that meets another event
+  // waits in the IN stage for the next cycle.
   assign span = next_q - oldest_q;
 
   always_comb begin
@@ -424,7 +435,9 @@ module ag_replay
   `AG_COVER(StaleAck, k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) < SeqW'(Window)))
   `AG_COVER(AckOutsideWindow,
             k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) >= SeqW'(Window)))
-  `AG_COVER(HeaderDropped, ev_hdr_q && (ev_link_q || ev_nak_q || expire_q))
+  `AG_COVER(HeaderHeld, hdr_held)
+  `AG_COVER(HeldHeaderReplaced, hdr_held && hdr_new)
+  `AG_COVER(HeaderHeldAtTimeout, ev_hdr_q && expire_q && !ev_link_q && !ev_nak_q)
   `AG_COVER(TimeoutRestart, restart && k_timeout)
   `AG_COVER(DropWalk, walk_q)
 

@@ -893,6 +893,168 @@ module ag_replay_tb;
                         timeouts_seen);
   endtask
 
+  // A header that meets a replay timeout in K must still be taken. The cycle of the timeout is found in a first
+  // run without the header, and the same run is repeated with the header, and in turns a nak word, landing
+  // in the IN stage exactly when the expiry reaches K. The survivor's drop walk at a cold start then shows
+  // whether the ack counted.
+  int unsigned hdr_at_expiry;
+  int unsigned hdr_nak_at_expiry;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && dut.ev_hdr_q && dut.expire_q) begin
+      hdr_at_expiry++;
+      if (dut.ev_nak_q) hdr_nak_at_expiry++;
+    end
+  end
+
+  task automatic cold_counts(output int unsigned got_stream, output int unsigned got_coh);
+    send_en = 0;
+    up_flag_i = 1'b0;
+    link_up_i = 1'b0;
+    tick(4);
+    cold_start_i = 1'b1;
+    tick(1);
+    cold_start_i = 1'b0;
+    got_stream = 0;
+    got_coh = 0;
+    repeat (40) begin
+      got_stream += int'(drop_stream_o);
+      got_coh += int'(drop_coh_o);
+      tick(1);
+    end
+    model_next = '0;
+    model_oldest = '0;
+    for (int i = 0; i < 256; i++) image_valid[i] = 0;
+  endtask
+
+  // flits sent, none acked, then idle until the timeout; returns the first cycle after the link-up
+  task automatic timeout_setup(output longint unsigned base);
+    reset_dut();
+    replay_timeout_i = 100;
+    replay_limit_i = 0;
+    link_up();
+    base = cycle;
+    send_en = 1;
+    new_en = 1;
+    wait_takes(8, 100);
+    new_en = 0;
+  endtask
+
+  task automatic test_timeout_header();
+    longint unsigned base;
+    longint unsigned expiry;
+    longint unsigned sent;
+    int unsigned fired;
+    int unsigned got_stream;
+    int unsigned got_coh;
+    int unsigned want_stream;
+    int unsigned want_coh;
+    int unsigned hits;
+    int unsigned nak_hits;
+    logic [SeqW-1:0] acked;
+    flit_hdr_t hdr;
+    string kinds[3] = '{"ack", "ack and nak word", "nak"};
+    string counts = "";
+
+    // calibration, the header registered in the cycle before the pulse of cnt_timeout_o
+    timeout_setup(base);
+    while (timeouts_seen == 0 && cycle - base < 400) @(negedge clk_i);
+    if (timeouts_seen == 0) begin
+      fail("no timeout in the calibration run");
+      return;
+    end
+    expiry = timeout_at[0] - 2 - base;
+    ack_all();
+
+    for (int variant = 0; variant < 3; variant++) begin
+      hits = hdr_at_expiry;
+      nak_hits = hdr_nak_at_expiry;
+      timeout_setup(base);
+      acked = model_oldest + 8'd3;
+      fired = timeouts_seen;
+      while (cycle < base + expiry) tick(1);
+      sent = cycle;
+      hdr = '0;
+      hdr.kind = FLIT_IDLE;
+      hdr.seq = rx_expected_seq_o;
+      hdr.ack_kind = (variant == 2) ? ACK_NAK : ACK_ACK;
+      hdr.ack_seq = acked;
+      rx_hdr_i = hdr;
+      rx_hdr_valid_i = 1'b1;
+      if (variant == 1) begin
+        rx_nak_seq_i = model_oldest;
+        rx_nak_valid_i = 1'b1;
+      end
+      ack_model(acked);
+      @(negedge clk_i);
+      #1;
+      rx_hdr_valid_i = 1'b0;
+      rx_nak_valid_i = 1'b0;
+      tick(4);
+      if (hdr_at_expiry == hits) fail($sformatf("%s: the header did not meet the expiry in K", kinds[variant]));
+      if (variant == 1 && hdr_nak_at_expiry == nak_hits)
+        fail("ack and nak word: the nak word did not meet the expiry in K");
+      if (variant != 1 && timeouts_seen == fired) fail($sformatf("%s: no timeout with the header", kinds[variant]));
+
+      // the resend starts at the ack, and no later header comes before the peer resets
+      wait_replay_of(model_next - 8'd1, 200);
+      if (!resent_in_order(sent, acked, model_next - 8'd1))
+        fail($sformatf("%s at the timeout acked %0d, resent %s", kinds[variant], acked, resent_after(sent)));
+      want_stream = 0;
+      want_coh = 0;
+      for (logic [SeqW-1:0] seq = acked; seq != model_next; seq++) begin
+        want_stream += image_stream[seq];
+        want_coh += image_coh[seq];
+      end
+      cold_counts(got_stream, got_coh);
+      counts = {counts, $sformatf(" %0d/%0d of %0d/%0d", got_stream, got_coh, want_stream, want_coh)};
+      if (got_stream != want_stream || got_coh != want_coh)
+        fail($sformatf("%s at the timeout: cold start dropped %0d stream and %0d coherence messages, flits %0d on hold %0d and %0d",
+                       kinds[variant], got_stream, got_coh, acked, want_stream, want_coh));
+    end
+    figures = $sformatf("expiry %0d cycles after the link-up, headers at an expiry=%0d, with a nak word=%0d, dropped%s",
+                        expiry, hdr_at_expiry, hdr_nak_at_expiry, counts);
+  endtask
+
+  // resent flits leave at every flit time of the stand-in, at the flit times of x16, x8 and x4
+  task automatic test_back_to_back();
+    longint unsigned sent;
+    int unsigned first;
+    int unsigned gaps[3];
+    int unsigned periods[3] = '{4, 8, 16};
+    reset_dut();
+    link_up();
+    send_en = 1;
+    for (int p = 0; p < 3; p++) begin
+      period = periods[p];
+      new_en = 1;
+      wait_takes(24, 40 * period);
+      new_en = 0;
+      tick(2 * period + 8);
+      first = replay_take_at.size();
+      sent = cycle + 1;
+      nak_word(model_oldest);
+      wait_replay_of(model_next - 8'd1, 200 + 32 * period);
+      if (!resent_in_order(sent, model_oldest, model_next - 8'd1))
+        fail($sformatf("period %0d: nak from %0d resent %s", period, model_oldest, resent_after(sent)));
+      gaps[p] = 0;
+      for (int i = first + 1; i < replay_take_at.size(); i++) begin
+        int unsigned gap;
+        gap = int'(replay_take_at[i] - replay_take_at[i-1]);
+        if (gap > gaps[p]) gaps[p] = gap;
+      end
+      if (gaps[p] != period)
+        fail($sformatf("resent flits up to %0d cycles apart with a flit every %0d cycles", gaps[p], period));
+      tick(2 * int'(rtt_i));
+      peer_header(ACK_ACK, model_next);
+      tick(12);
+    end
+    period = 4;
+    ack_all();
+    figures = $sformatf("widest gap %0d, %0d, %0d cycles at flit times 4, 8, 16 resent=%0d", gaps[0], gaps[1],
+                        gaps[2], replay_takes);
+  endtask
+
   // TEST CONTROL
   initial begin
     int unsigned seed;
@@ -916,6 +1078,8 @@ module ag_replay_tb;
     timeouts_seen = 0;
     retrains_seen = 0;
     naks_counted = 0;
+    hdr_at_expiry = 0;
+    hdr_nak_at_expiry = 0;
     nak_reqs = 0;
     nak_cancels = 0;
     nak_words = 0;
@@ -963,6 +1127,8 @@ module ag_replay_tb;
       "cold":      test_cold();
       "warm":      test_warm();
       "random":    test_random();
+      "timeout_header": test_timeout_header();
+      "back_to_back": test_back_to_back();
       default:     fail($sformatf("no test named %s", test_name));
     endcase
     tick(20);
