@@ -606,11 +606,18 @@ sequence against O and N as the specification sets out, moves O, and on a restar
 invalidates the staged flit and stops the fetch in progress. ``send_q`` has one writer with this priority: a
 restart, then an ack beyond ``send_q``, then the increment of a take.
 
-The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N,
-nothing is staged and no store is running. A store takes the port whenever it comes and the fetch resumes
-after it. A flit is staged four reads and one cycle after the fetch starts, and the fetch of the next one
-starts in the cycle after a take. The send path chooses every flit time, so at x16 resent flits leave at
-every second choice and at x8 and x4 at every choice.
+The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N
+and no store is running. It then reads beats 0 and 1 of flit ``send_q + 1``, if that flit is also to be
+resent, into two early registers and waits for the take. At the take the early beats move to the staging
+register, and beats 2 and 3 are read in the next two cycles, so the next flit is staged four cycles after
+the take. This is one flit time at x16, and resent flits leave at every choice at all three widths. A beat
+of the next flit that arrives in the cycle of the take is written straight into the staging register. A
+store takes the port whenever it comes and the fetch resumes after it. The first flit after a restart is
+staged four reads and one cycle after the fetch starts.
+
+We kept the one-port ``ag_ram_1p`` of 128 x 512. A second port would not help, because the four reads
+alone fill a flit time at x16, and a 1,024-bit read would need a 64-word macro, which the wrapper does not
+map. The early registers add 1,024 flops without reset.
 
 A cold start copies O and N into the drop walk and clears the state. The walk then gives the counts of one
 unacked flit per cycle on ``drop_stream_o`` and ``drop_coh_o``. ``tx_new_ok_o`` stays low until it ends, so no
@@ -642,7 +649,7 @@ Latencies
    * - ``rx_nak_valid_i`` (restart, no store running) to ``replay_valid_o``
      - 7
    * - ``replay_take_i`` to the next ``replay_valid_o`` (no store running)
-     - 6
+     - 4
    * - ``tx_new_take_i`` to ``tx_next_seq_o`` incremented
      - 1
    * - replay timer expiry to restart applied
@@ -656,7 +663,7 @@ the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, cho
 
 Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
-flit, one event applied per cycle, nak requests only while naking and cancels only after a request, E never
+flit after all four of its reads, one event applied per cycle, nak requests only while naking and cancels only after a request, E never
 moved but by an accepted flit or a cold start.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000

@@ -792,6 +792,33 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
 Link tests print the lock time, beats and flits received, markers, naks (requested, sent, received), nak
 latency, launch-to-arrival delay, beat latency, the shortest notice lead and the marker gaps.
 
+Replay bench
+~~~~~~~~~~~~
+
+``dv/unit/replay/ag_replay_tb.sv`` drives one ``ag_replay`` through a stand-in of the send path, which
+chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The tests
+below were added for the header taken at a replay timeout and for resent flits at x16. The first one also
+reads two K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to prove that the header met
+the expiry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and check
+   * - ``replay_timeout_header``
+     - 213
+     - eight flits unacked with a replay timeout of 100. A first run finds the cycle of the timeout, and
+       three more runs put a header acking three flits in the IN stage together with the expiry: an ack, an
+       ack with a nak word for the oldest flit, and a nak. The resend must start at the acked flit, and a cold
+       start must then count exactly the messages of the five flits left
+   * - ``replay_back_to_back``
+     - 214
+     - 24 flits resent after a nak word with a flit chosen every 4, 8 and 16 cycles. Every resent flit must
+       be taken at the next choice after the one before
+
 Running
 ~~~~~~~
 

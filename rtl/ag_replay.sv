@@ -287,24 +287,32 @@ module ag_replay
 
   // REPLAY BUFFER AND FETCH
   // A store of a numbered flit always completes and takes the port. The fetch of a resent flit waits for it.
+  // The fetch reads the four beats of flit send_q and then the first two beats of the flit after it, which
+  // are held apart until the take. The last two beats then arrive in time for the next flit time at x16.
   logic [SlotIdxW-1:0] store_seq_q;
   logic [1:0] store_next_q;
-  logic [1:0] fetch_beat_q;
-  logic fetch_done_q;  // all four reads issued
+  logic [2:0] fetch_ptr_q;  // beats of send_q, then 4 and 5 for the next flit
+  logic [2:0] fetch_next;
+  logic [SeqW-1:0] fetch_seq;
+  logic more_to_send;
   logic staged_q;
   logic issue;
   logic rd_valid_q;
-  logic [1:0] rd_beat_q;
+  logic [2:0] rd_ptr_q;  // relative to send_q as it is in the cycle the data arrives
   logic ram_en;
   logic [RamAw-1:0] ram_addr;
   logic [BeatW-1:0] ram_rdata;
   logic [FlitBeats-1:0][BeatW-1:0] stage_q;
+  logic [1:0][BeatW-1:0] early_q;
 
   // A read issued in the cycle of a jump is dropped with the fetch, so the jump is kept off the RAM inputs.
-  assign issue = replaying && !staged_q && !fetch_done_q && !store_valid_i && !cold_start_i;
+  assign more_to_send = (SeqW'(send_q + 1'b1) != next_q);
+  assign issue = replaying && !store_valid_i && !cold_start_i &&
+                 (!fetch_ptr_q[2] || (more_to_send && (fetch_ptr_q != 3'd6)));
+  assign fetch_seq = fetch_ptr_q[2] ? SeqW'(send_q + 1'b1) : send_q;
   assign ram_en = store_valid_i || issue;
   assign ram_addr = store_valid_i ? {store_seq_q, store_beat_i} :
-                                    {send_q[SlotIdxW-1:0], fetch_beat_q};
+                                    {fetch_seq[SlotIdxW-1:0], fetch_ptr_q[1:0]};
 
   ag_ram_1p #(
       .Depth(FlitBeats * Window),
@@ -318,15 +326,17 @@ module ag_replay
       .rdata_o(ram_rdata)
   );
 
+  // a take moves the reads of the next flit down to send_q
+  assign fetch_next = fetch_ptr_q + 3'(issue);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_seq_q  <= '0;
       store_next_q <= '0;
-      fetch_beat_q <= '0;
-      fetch_done_q <= 1'b0;
+      fetch_ptr_q  <= '0;
       staged_q     <= 1'b0;
       rd_valid_q   <= 1'b0;
-      rd_beat_q    <= '0;
+      rd_ptr_q     <= '0;
     end else begin
       if (tx_new_take_i) begin
         store_seq_q <= next_q[SlotIdxW-1:0];
@@ -335,29 +345,36 @@ module ag_replay
         store_next_q <= store_beat_i + 2'd1;
       end
 
-      rd_valid_q <= issue;
-      rd_beat_q  <= fetch_beat_q;
+      rd_valid_q <= issue && !jump;
+      rd_ptr_q   <= replay_take_i ? fetch_ptr_q - 3'd4 : fetch_ptr_q;
 
-      if (jump || cold_start_i || replay_take_i) begin
-        fetch_beat_q <= '0;
-        fetch_done_q <= 1'b0;
-        staged_q     <= 1'b0;
-        rd_valid_q   <= 1'b0;
+      if (jump || cold_start_i) begin
+        fetch_ptr_q <= '0;
+        staged_q    <= 1'b0;
+      end else if (replay_take_i) begin
+        fetch_ptr_q <= fetch_next - 3'd4;
+        staged_q    <= 1'b0;
       end else begin
-        if (issue) begin
-          fetch_beat_q <= fetch_beat_q + 2'd1;
-          fetch_done_q <= (fetch_beat_q == 2'd3);
-        end
-        if (rd_valid_q && (rd_beat_q == 2'd3)) begin
+        fetch_ptr_q <= fetch_next;
+        if (rd_valid_q && (rd_ptr_q == 3'd3)) begin
           staged_q <= 1'b1;
         end
       end
     end
   end
 
+  // Beats of the next flit go to the early registers, or straight to the stage when the take comes with them.
   always_ff @(posedge clk_i) begin
+    if (replay_take_i) begin
+      stage_q[0] <= early_q[0];
+      stage_q[1] <= early_q[1];
+    end
     if (rd_valid_q) begin
-      stage_q[rd_beat_q] <= ram_rdata;
+      if (!rd_ptr_q[2] || replay_take_i) begin
+        stage_q[rd_ptr_q[1:0]] <= ram_rdata;
+      end else begin
+        early_q[rd_ptr_q[0]] <= ram_rdata;
+      end
     end
   end
 
@@ -419,7 +436,8 @@ module ag_replay
   `AG_ASSERT(ReplayTakeStaged, replay_take_i |-> staged_q && replaying)
   `AG_ASSERT(OneTake, !(replay_take_i && tx_new_take_i))
   `AG_ASSERT(NoTakeAtCold, cold_start_i |-> !tx_new_take_i && !replay_take_i)
-  `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqW'(send_q - oldest_q) < span)
+  `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqW'(fetch_seq - oldest_q) < span)
+  `AG_ASSERT(TakeAfterFourReads, replay_take_i |-> fetch_ptr_q >= 3'd4)
   `AG_ASSERT(RamOnePort, !(store_valid_i && issue))
   `AG_ASSERT(StoreInOrder, store_valid_i |-> store_beat_i == store_next_q)
   `AG_ASSERT(StoreAfterTake, tx_new_take_i |=> store_valid_i && store_beat_i == 2'd0)
@@ -438,6 +456,7 @@ module ag_replay
   `AG_COVER(HeaderHeld, hdr_held)
   `AG_COVER(HeldHeaderReplaced, hdr_held && hdr_new)
   `AG_COVER(HeaderHeldAtTimeout, ev_hdr_q && expire_q && !ev_link_q && !ev_nak_q)
+  `AG_COVER(TakeWithNextBeats, replay_take_i && (fetch_ptr_q == 3'd6))
   `AG_COVER(TimeoutRestart, restart && k_timeout)
   `AG_COVER(DropWalk, walk_q)
 
