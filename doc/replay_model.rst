@@ -54,7 +54,8 @@ flit. At x8 and x4 the lane stage takes a beat every 2 or 4 cycles, which reache
      - sequence of the next flit to send, equal to ``next_q`` when not replaying
    * - ``guard_q``, ``from_q``
      - 1, 8
-     - naks for ``from_q`` are ignored while the guard is set (one round trip from the restart)
+     - naks for ``from_q`` are ignored while the guard is set (one round trip of link-up time from the
+       restart)
 
 .. list-table:: Stages
    :header-rows: 1
@@ -81,8 +82,8 @@ flit. At x8 and x4 the lane stage takes a beat every 2 or 4 cycles, which reache
      - beat, sequence, flit kind and start-of-flit to ``ag_flit``
 
 K takes one event per cycle, in this order: nak word, timer expiry, header. A header registered in the
-same cycle as a nak word or an expiry is dropped. This is safe because acks are cumulative and every
-flit repeats them. K classifies a sequence ``x`` against the registered pointers:
+same cycle as a nak word or an expiry stays in its register and is taken in a later cycle, unless a newer
+header replaces it. K classifies a sequence ``x`` against the registered pointers:
 
 - ``x`` behind ``oldest_q`` by 1 to 32 is stale and ignored (rule 4 below);
 - an ack needs ``x - oldest_q <= next_q - oldest_q``, and retires up to ``x``;
@@ -154,8 +155,15 @@ the models or out of their counterexamples. Each rule whose removal breaks a mod
 10. Any sideband link-up message received outside the link-up wait is dropped. The model assumes that
     the lane steps between the train request and link-up take longer than the sideband delay bound, so
     no link-up message of an older attempt can arrive in a later wait.
-11. K applies one event per cycle (nak word, then timer expiry, then header) and drops a header that
-    is registered in the same cycle as a nak word or an expiry. The pipeline model covers this case.
+11. K applies one event per cycle (nak word, then timer expiry, then header). A header registered in
+    the same cycle as a nak word or an expiry waits for the next cycle. The models first dropped it,
+    which is safe while the link stays up because the next header repeats the ack. Before a peer reset
+    that header can carry the last ack, and the survivor then counts the transfers of a flit the peer had
+    received as dropped. The pipeline model now keeps the header for one cycle, and a newer header
+    replaces it. A header blocked a second time is dropped as a lost item. The model lets the untimed
+    expiry fire in every cycle, and a header held for longer then aliases into the window of the six
+    sequences. In the RTL events do not follow one another for more than a few cycles, and a held ack
+    cannot alias into a window of 32 in 256 sequences.
 12. A link-up message received while up, a sequence outside the window in a good flit, and an ack or nak
     outside rule 4 and the window are errors. The models show none is reachable.
 
@@ -165,7 +173,12 @@ The RTL added these choices, which the models leave out:
     stops naking at its own link-up.
 14. A repeated nak is ignored for two flit round trips (2 x ``RTT.rtt``) after the restart it repeats.
     The naks the receiver puts in headers until the resent flit arrives come back up to about a round
-    trip plus two flit times after the restart, so one round trip would replay twice.
+    trip plus two flit times after the restart, so one round trip would replay twice. The guard counts
+    only cycles with the link up, and the restart at a warm link-up sets it like any other. Both models
+    were changed to match, so the link-up restart now sets the guard, and in the message model the round
+    trip can pass only while the link is up. A retrain still clears the guard in the models, where the
+    RTL keeps it. This differs only when the link-up resends nothing, and the guard then names a sequence
+    that no nak can carry before it runs out.
 15. The replay timer runs only while the link is up, and the replay limit counts restarts while the
     oldest unacked flit stays the same.
 16. At a cold start the unacked flits are walked one per cycle to count their stream and coherence
@@ -235,73 +248,76 @@ Runs are not bounded in length, so the sequence wraps many times, also in the mi
      - no error, liveness holds
      - 2,416,764
      - 21,965,426
-     - 60 s
+     - 432 s
    * - ``pipe``
      - none
      - no error, liveness holds
-     - 3,108,336
-     - 37,505,616
-     - 93 s
+     - 4,636,368
+     - 57,368,400
+     - 852 s
    * - ``msg_old_linkup``
      - rules 1 and 3 off
      - link-up expected sequence outside the replay window
-     - 1,722
-     - 8,101
+     - 6,301
+     - 31,646
      - below 1 s
    * - ``msg_cold_cleared``
      - rule 3 off
      - credit conservation fails
-     - 556
-     - 2,652
+     - 442
+     - 1,820
      - below 1 s
    * - ``msg_nak_kept``
      - rule 5 off
      - nak for a flit not yet sent
-     - 4,033
-     - 19,710
+     - 3,579
+     - 17,123
      - below 1 s
    * - ``msg_stale_ack``
      - rule 4 off, two credits
      - ack outside the replay window
-     - 60,701
-     - 337,133
-     - below 1 s
+     - 126,321
+     - 708,675
+     - 7 s
    * - ``pipe_restart_lost``
      - rule 6 off
      - replay not picked in time after a restart
-     - 71
-     - 347
+     - 410
+     - 2,085
      - below 1 s
    * - ``pipe_pointer_behind``
      - rule 7 off
      - replay pointer behind the oldest unacked flit
-     - 763
-     - 4,425
+     - 680
+     - 3,658
      - below 1 s
    * - ``pipe_retrain_cut``
      - rule 8 off
      - accepted flit read from an unwritten slot
-     - 414
-     - 2,129
+     - 831
+     - 4,805
      - below 1 s
    * - ``pipe_bound_tight``
      - ``NakBound`` 0
      - replay not picked in time after a restart
-     - 49
-     - 240
+     - 69
+     - 297
      - below 1 s
 
-The whole target took 4 minutes 12 seconds of wall time and 8 minutes of CPU time, compilation
-included, on 8 threads of a shared machine (load average 5 to 15 during the run). Earlier runs of the
-same two models under heavier load took up to 144 s and 220 s for the same state counts, so the times
-are upper bounds for a quiet machine. State
-counts of the variant runs vary a little from run to run, because the threads race to the first error.
+These figures are from the models with the held header (rule 11) and the guard at the link-up (rule 14),
+run with ``RUMUR="rumur --threads 2"`` and ``MODEL_TIMEOUT=1500`` on a shared machine at a load average of
+about 20 to 30. State counts of the variant runs vary from run to run, because the threads race to the
+first error. The message model has the same state count and coverage hits as before the guard change. The
+pipeline model grew from 3,108,336 states, because a header can now wait in its register.
 
-After the nak request of ``ag_lane`` was changed to rule 5, ``make model`` was run again on the unchanged
-models with ``RUMUR="rumur --threads 2"``. Both full runs found no error with the same state counts, and
-every variant found its counterexample. At a load average of about 13 the full runs took 353 s and 330 s
-and the whole target 14.5 minutes. With two threads they run past the five-minute aim, which the runs on all
-threads above meet, so the models were not cut down.
+Before the models were changed, the unchanged models were run once more on the RTL with the guard that
+counts only up cycles. Both full runs found no error with the earlier state counts (2,416,764 and
+3,108,336 states, 450 s and 470 s on two threads), and every variant found its counterexample.
+
+With two threads on a loaded machine both full runs take longer than the five-minute aim. Earlier runs on
+all eight threads of a less loaded machine took 60 s and 93 s for the message model and the unchanged pipeline
+model. The models were not run on all threads this time, so the aim is not shown for the pipeline model at
+its new size.
 
 The full runs must also hit these coverage points, and an unhit point fails the run:
 
@@ -325,13 +341,13 @@ The full runs must also hit these coverage points, and an unhit point fails the 
      - 223,428
    * - pipeline
      - replay across the sequence wrap
-     - 291,032
+     - 468,560
    * - pipeline
      - nak word registered in the same cycle as a header
-     - 1,027,584
+     - 1,727,712
    * - pipeline
      - window full
-     - 2,220,000
+     - 3,251,616
 
 Properties checked:
 

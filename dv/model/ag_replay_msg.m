@@ -309,6 +309,10 @@ begin
     endif;
     retire(d, m.expected);
     die[d].resend := m.expected;
+    if m.expected != die[d].next then
+      die[d].replayfrom := m.expected;
+      die[d].guard := true;
+    endif;
   endif;
 
   die[d].link := L_UP;
@@ -521,8 +525,9 @@ ruleset d : Die do
     die[d].guard := true;
   end;
 
+  -- the guard counts only while the link is up
   rule "round trip passes after replay start"
-    die[d].guard
+    die[d].guard & die[d].link = L_UP
   ==>
   begin
     die[d].guard := false;

@@ -48,6 +48,7 @@ var
   rp      : Seq;       -- replay pointer, equal to next when not replaying
   guard   : boolean;
   from    : Seq;
+  hdrwait : boolean;   -- the header in hdrin has waited one cycle
 
   -- pipeline
   nakin   : Event;     -- input register, nak word
@@ -193,6 +194,7 @@ begin
   rp := 0;
   guard := false;
   undefine from;
+  hdrwait := false;
   clear_event(nakin);
   clear_event(hdrin);
   tmoin := false;
@@ -234,7 +236,7 @@ ruleset ready : boolean; offer : boolean; good : boolean do
   begin
     stall := output.valid & !ready;
 
-    -- K: apply the registered ack, nak or timeout
+    -- K: apply the registered ack, nak or timeout, a header waits behind the other two
     restart := false;
     ack := false;
     undefine rseq;
@@ -269,8 +271,15 @@ ruleset ready : boolean; offer : boolean; good : boolean do
         endif;
       endif;
     endif;
+    -- A second wait drops the header, which the model already allows as a lost item. Untimed expiries in
+    -- every cycle would otherwise hold it until it aliases into the small sequence space.
+    if (nakin.valid | tmoin) & hdrin.valid & !hdrwait then
+      hdrwait := true;
+    else
+      clear_event(hdrin);
+      hdrwait := false;
+    endif;
     clear_event(nakin);
-    clear_event(hdrin);
     tmoin := false;
 
     -- P: pick at a flit boundary from registered pointers
@@ -456,14 +465,17 @@ begin
   ret_pop();
 end;
 
+-- A newer header replaces a waiting one. Two headers registered in one cycle are the same as the first
+-- one lost.
 rule "return item registered"
-  ret[0].valid & (ret[0].kind = H_WORD ? !nakin.valid : !hdrin.valid)
+  ret[0].valid & (ret[0].kind = H_WORD -> !nakin.valid)
 ==>
 begin
   if ret[0].kind = H_WORD then
     nakin := ret[0];
   else
     hdrin := ret[0];
+    hdrwait := false;
   endif;
   undefine nakin.passed;
   undefine hdrin.passed;
@@ -486,7 +498,8 @@ begin
 end;
 
 -- warm retrain, the lanes drop the flit in progress, the peer's expected sequence restarts transmission
--- and the RAM writes of a new flit already numbered run to the end while the link trains
+-- and the RAM writes of a new flit already numbered run to the end while the link trains. The link-up
+-- restart sets the guard like any other restart.
 rule "warm retrain"
   true
 ==>
@@ -518,11 +531,16 @@ begin
   rxnak := false;
   guard := false;
   undefine from;
+  hdrwait := false;
   laton := false;
   lat := 0;
   undefine latseq;
   retire(rxexp);
   rp := rxexp;
+  if rxexp != next then
+    guard := true;
+    from := rxexp;
+  endif;
 end;
 
 -- PROPERTIES
