@@ -132,7 +132,7 @@ module ag_replay
 
   // A header that loses K to another event stays registered until K takes it, unless a newer header with
   // its larger cumulative ack replaces it. Before a peer reset it can carry the last ack the survivor sees.
-  assign hdr_new  = rx_ack_valid_i && (rx_hdr_i.ack_kind != ACK_NONE);
+  assign hdr_new = rx_ack_valid_i && (rx_hdr_i.ack_kind != ACK_NONE);
   assign hdr_held = ev_hdr_q && (ev_link_q || ev_nak_q || expire_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,7 +326,6 @@ module ag_replay
       .rdata_o(ram_rdata)
   );
 
-  // a take moves the reads of the next flit down to send_q
   assign fetch_next = fetch_ptr_q + 3'(issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,6 +351,7 @@ module ag_replay
         fetch_ptr_q <= '0;
         staged_q    <= 1'b0;
       end else if (replay_take_i) begin
+        // reads of the next flit now count from send_q
         fetch_ptr_q <= fetch_next - 3'd4;
         staged_q    <= 1'b0;
       end else begin
