@@ -152,6 +152,7 @@ module mutant_proof
     if (first_q) begin
       assume (!rst_ni);
       assume (gold.stage_q == fault.stage_q);
+      assume (gold.early_q == fault.early_q);
       assume (gold.stream_count_q == fault.stream_count_q);
       assume (gold.coh_count_q == fault.coh_count_q);
     end
@@ -179,10 +180,9 @@ module mutant_proof
              gold.restart_q, gold.timeout_q, gold.retrain_q, gold.expire_q} ==
             {fault.next_q, fault.oldest_q, fault.send_q, fault.from_q, fault.guard_q, fault.timer_q,
              fault.restarts_q, fault.restart_q, fault.timeout_q, fault.retrain_q, fault.expire_q});
-    assert ({gold.store_seq_q, gold.store_next_q, gold.fetch_beat_q, gold.fetch_done_q, gold.staged_q,
-             gold.rd_beat_q} ==
-            {fault.store_seq_q, fault.store_next_q, fault.fetch_beat_q, fault.fetch_done_q, fault.staged_q,
-             fault.rd_beat_q});
+    assert ({gold.store_seq_q, gold.store_next_q, gold.fetch_ptr_q, gold.staged_q, gold.rd_ptr_q} ==
+            {fault.store_seq_q, fault.store_next_q, fault.fetch_ptr_q, fault.staged_q, fault.rd_ptr_q});
+    assert (gold.early_q == fault.early_q);
     assert ({gold.stream_count_q, gold.coh_count_q, gold.walk_q, gold.walk_ptr_q, gold.walk_end_q,
              gold.drop_stream_q, gold.drop_coh_q} ==
             {fault.stream_count_q, fault.coh_count_q, fault.walk_q, fault.walk_ptr_q, fault.walk_end_q,
@@ -193,11 +193,13 @@ module mutant_proof
              fault.u_rx.req_q, fault.u_rx.cancel_q, fault.u_rx.sent_q, fault.u_rx.pending_q});
     assert (gold.stage_q[3:1] == fault.stage_q[3:1]);
     if (gold.rd_valid_q != fault.rd_valid_q)
-      assert (!gold.rd_valid_q && gold.rd_beat_q == 2'd0 && gold.fetch_beat_q == 2'd0 && !gold.staged_q &&
-              !gold.fetch_done_q);
+      assert (!gold.rd_valid_q && gold.rd_ptr_q == 3'd0 && gold.fetch_ptr_q == 3'd0 && !gold.staged_q);
+    // A take in the first cycles, which the free inputs allow, copies the early beats over beat 0 and leaves
+    // the pointer at 4 or 5 until the next take or jump.
     if (gold.stage_q[0] != fault.stage_q[0])
-      assert (!gold.staged_q && !gold.fetch_done_q && (gold.fetch_beat_q == 2'd0 ||
-              (gold.fetch_beat_q == 2'd1 && gold.rd_valid_q && fault.rd_valid_q && gold.rd_beat_q == 2'd0)));
+      assert (!gold.staged_q && !(gold.rd_valid_q && gold.rd_ptr_q == 3'd3) &&
+              (gold.fetch_ptr_q == 3'd0 || gold.fetch_ptr_q[2] ||
+               (gold.fetch_ptr_q == 3'd1 && gold.rd_valid_q && fault.rd_valid_q && gold.rd_ptr_q == 3'd0)));
   end
 
 endmodule
