@@ -102,11 +102,11 @@ delayed lane, with the other lanes' skew on top.
 | One-slot coherence classes at x4 with one class stalled at the far die | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.234; request stalled: snoop 0.312 to 0.214, response 0.312 to 0.244 | `make test-top` (coh_stall_x4) |
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Stream, coherence and AXI classes with the far coherence response port, then the far request port, stalled | at least half the rate before the stall | every class in both directions, checked per 4,000-cycle window | `make test-top` (axi_isolation) |
-| Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 95.6% (1.848 against 1.934 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
-| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 35, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
-| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 121, 128, 144 cycles | 73, 77, 76 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 50 cycles (worst of 24, 22, 26 held samples) | `make test-top` (replay_hold_*_short) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 22, 24, 25 held samples) | `make test-top` (replay_hold_*_long) |
+| Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 98.0% (1.911 against 1.950 transfers per cycle, x16, 40-cycle wire), 95.1% while resent flits left at every second flit time | `make test-top` (replay_goodput) |
+| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 34, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
+| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 120, 128, 143 cycles | 73, 76, 77 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 51 cycles (worst of 22, 22, 26 held samples) | `make test-top` (replay_hold_*_short) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 77, 85, 93 cycles (worst of 24, 26, 21 held samples) | `make test-top` (replay_hold_*_long) |
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
@@ -120,7 +120,7 @@ delayed lane, with the other lanes' skew on top.
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
-| Replay message model, pipeline model | under five minutes each | 2.4 M states in 60 s and 3.1 M states in 93 s on all threads; 353 s and 330 s on two threads at a load of 13 | `make model` |
+| Replay message model, pipeline model | under five minutes each | 2.4 M states in 432 s and 4.6 M states in 852 s on two threads at a load of 20 to 30, every variant finds its counterexample | `make model` |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the last fixes of this release) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
@@ -187,9 +187,9 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | `axi_link_down` fails on seed 163 (known failure in `make test-top`): two transactions of die A complete normally after `CTRL.link_en` is cleared, where the test allows one (a response already on the port) | It passed before the pattern-test window fix, which made every link-up two cycles later and moved the traffic. Seeds 263 and 363 pass. Whether a response queued in the subordinate port at the entry to link down for good is shown normally against the specification, or the test's count is too tight, has not been decided. |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
-| Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
 | The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
 | The AXI bridge's planted faults are not in `make mutants-ci` | All four rows are killed or proved, but the proof of M28 (a reset value) takes about 29 minutes, over the 15-minute limit of a fault run. |
+| The replay models have not been timed on all threads since the pipeline model grew | The pipeline model has 4.6 M states since a header can wait in its K stage register, against 3.1 M before. On two threads of a loaded machine it took 852 s and the message model 432 s, over the five-minute aim, which the models met on all threads at the old size (60 s and 93 s). |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | A stalled W class at the far manager port is not tested | The data-store isolation rule is tested with the stream and coherence classes with data (stream_stall). |
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
