@@ -126,7 +126,7 @@ delayed lane, with the other lanes' skew on top.
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 9 min 19 s for `bash .ci/run` in a fresh clone on an otherwise idle machine, 67 minutes of processor time (10 min 15 s in the run before, with the older run-time order) | `make ci` |
 
-`make test-top` runs 95 tests. In the last `bash .ci/run` 92 passed and the three known failures below failed (`det_x4`, `time_marker`, `axi_link_down` seed 163). `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
+`make test-top` runs 95 tests. In the last `bash .ci/run` 92 passed and the three known failures below failed (`det_x4`, `time_marker`, `axi_link_down` seed 163). `make test-unit` runs 45 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
 
 ## Planted faults
 
