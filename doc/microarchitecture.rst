@@ -663,8 +663,8 @@ the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, cho
 
 Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
-flit after all four of its reads, one event applied per cycle, nak requests only while naking and cancels only after a request, E never
-moved but by an accepted flit or a cold start.
+flit after all four of its reads, one event applied per cycle, nak requests only while naking and cancels only
+after a request, E never moved but by an accepted flit or a cold start.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000
 two-input cells and 11,900 flops) the longest path was the 64-bit stamp addition at the flit choice, mapped as

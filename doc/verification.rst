@@ -796,10 +796,9 @@ Replay bench
 ~~~~~~~~~~~~
 
 ``dv/unit/replay/ag_replay_tb.sv`` drives one ``ag_replay`` through a stand-in of the send path, which
-chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The tests
-below were added for the header taken at a replay timeout and for resent flits at x16. The first one also
-reads two K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to prove that the header met
-the expiry.
+chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The two tests
+below cover a header taken at a replay timeout and resent flits at x16. The first one also reads two
+K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to show that the header met the expiry.
 
 .. list-table::
    :header-rows: 1
