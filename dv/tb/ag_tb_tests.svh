@@ -450,6 +450,7 @@ class ag_tb_tests;
 
   // deterministic sending side
   `include "tests/ag_tb_test_det_send.svh"
+  `include "tests/ag_tb_test_det_writes.svh"
 
   // lane delay
   `include "tests/ag_tb_test_lane_delay.svh"
@@ -578,6 +579,8 @@ class ag_tb_tests;
       "det_send_x8":     test_det_send(WIDTH_X8, 20, 2);
       "det_send_x4":     test_det_send(WIDTH_X4, 1, 2);
       "det_send_share1": test_det_send(WIDTH_X16, 10, 1);
+      "det_writes_x16":  test_det_writes(WIDTH_X16);
+      "det_writes_x4":   test_det_writes(WIDTH_X4);
 
       // lane delay
       "lane_delay_x16":  test_lane_delay(WIDTH_X16);

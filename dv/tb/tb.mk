@@ -81,6 +81,9 @@ TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
 # deterministic sending side
 TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 
+# register writes under a deterministic stream
+TB_TESTS += det_writes_x16:521 det_writes_x4:522
+
 # lane delay, equal both ways
 TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x8:604 lane_delay_x4:605 lane_delay_x4:606
 
