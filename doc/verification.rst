@@ -498,6 +498,48 @@ sideband.
        with the new minimum and traffic is exact again
      - least N, steps, toggles, lifting wire, trained minimum before and after, latency histogram
 
+Acceptance under register writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests make the register writes that the specification allows under a deterministic stream and read
+back after each one whether acceptance closed. The APB driver leaves an idle cycle between transfers, so the
+test drives die A's APB pins itself: the write is followed at once by back-to-back reads of ``STATUS``. A read
+returns the value of its setup cycle, so one write shows every second cycle after it. Half of the writes of a
+kind start the reads one cycle later, and together they show every cycle from the first after the write's
+access cycle on. Each cycle's ``s_axis_tready_o`` and ``TVALID`` are recorded beside it.
+
+We check, for every write:
+
+* ``STATUS.det_open`` is clear in the first ``old - new`` cycles after a write that lowers ``DET_N`` and set in
+  every read cycle after them, and ``s_axis_tready_o`` stays low in those cycles;
+* ``STATUS.det_open`` is set in every read cycle after any other write except ``CTRL.sync``, because no
+  closure of the specification applies to it;
+* after ``CTRL.sync`` on the time master, ``STATUS.synced`` must clear and be set again within 4,000 cycles.
+  Acceptance must be closed while synced is clear and open in every read after it is set again;
+* in every read cycle that shows acceptance closed, ``s_axis_tready_o`` is low.
+
+The latency checker holds every flagged beat to the ``DET_N`` in force at its acceptance, the order and the
+share per flit time, as for the other deterministic tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 24
+
+   * - Test
+     - Seeds
+     - Stimulus and checks
+     - Figures
+   * - ``det_writes_x16``, ``det_writes_x4``
+     - 521, 522
+     - the shortest wire, die A at full rate in deterministic mode from ``DET_N`` 64, die B at 15% in
+       reliable mode with AXI reads and writes. Four writes of each kind in a shuffled order, 300 to 600
+       cycles apart: ``CTRL`` with its own value, ``CTRL.sync``, ``CTRL.coh_en`` cleared and set again,
+       ``DET_N`` raised (once to 64), lowered (once to the least allowed value), lowered by one and written
+       with its own value, and ``STREAM_SHARE`` written with its own value and changed between 1 and 2.
+       Every flagged beat exact, ``CNT_LATE`` zero and acceptance open after the last write
+     - per kind: writes, latest cycle after a write read closed, beats accepted in the watched cycles,
+       failed writes; longest time to synced again
+
 Time sync tests
 ~~~~~~~~~~~~~~~
 
