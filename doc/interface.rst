@@ -1308,6 +1308,9 @@ deterministic mode, ``STATUS.synced`` is set and none of these closures holds:
   due (``DET_N`` cycles after the request). A retrain started by errors or by the peer is not delayed.
 * While ``DET_N`` is below ``TRAINED_MIN`` acceptance stays closed, until a write of ``DET_N`` is accepted.
 
+No other register write closes acceptance. A beat accepted in the cycle after a write of ``CTRL``, ``DET_N`` or
+``STREAM_SHARE`` already carries the flag and due time of the new setting.
+
 While acceptance is open, the die accepts at most ``STREAM_SHARE`` beats per flit time (4, 8 or 16 cycles at
 x16, x8 and x4). Each flit it sends while in deterministic mode keeps five slots per share beat for the
 stream. The other classes share the rest of the flit by the weighted arbiter, so at least five slots of every

@@ -1180,15 +1180,16 @@ while not taken, a right CRC on every sent message, training ahead of the mailbo
 message, and no mailbox send while busy.
 
 A write of ``DET_N`` or ``STREAM_SHARE`` is checked on the written field after the byte strobes are merged in,
-so bits above the field play no part. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in
-``det_cfg_o`` for one cycle, in the same cycle as the new value, with ``n_drop`` holding the old value minus
-the new. The compare against ``trained_min_i`` uses the value of the write cycle. ``ERR_STATUS.det_min`` is
+so bits above the field play no part. The compare against ``trained_min_i`` uses the value of the write cycle.
+Besides the settings in force (``det_cfg_o``), the unit drives ``det_next_o``, the mode, N and share that the
+write of the current cycle leaves. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in the access
+cycle, with ``n_drop`` holding the old value minus the new. ``ERR_STATUS.det_min`` is
 set by a compare of ``trained_min_i`` with ``DET_N`` in two cases: four cycles after the rise of ``STATUS.up``,
 by which time the bound has been registered, and in any cycle in which ``trained_min_i`` changes.
 ``CTRL.sync`` becomes a one-cycle ``sync_req`` one cycle after the write, and ``det_late_i`` counts in
-``CNT_LATE``. ``det_write_o`` is high in the access cycle of a write to ``CTRL``, ``DET_N`` or
-``STREAM_SHARE``. It is decoded from the APB inputs without a register, because it closes stream acceptance in
-the next cycle.
+``CNT_LATE``. ``det_next_o`` is decoded from the APB inputs without a register, because the stream ready and
+``STATUS.det_open`` of the next cycle are set from it. The path runs from ``pwdata_i`` through the strobe merge
+and a 7-bit compare into the ready flop of ``ag_stream``.
 
 ag_time
 -------
@@ -1287,15 +1288,16 @@ Acceptance
 
 ``det_open_q`` holds the acceptance state of the current cycle and drives ``STATUS.det_open``. Its next value
 leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
-same cycle. The next value is low when any of these holds in the current cycle:
+same cycle. Mode and N are taken from ``det_next_i``, the settings that a register write in the current cycle
+leaves, so a write that changes nothing, raises N or touches another field of ``CTRL`` leaves acceptance as it
+was. The next value is low when any of these holds in the current cycle:
 
-* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``. Up must also have been high in
-  the cycle before, because the trained minimum of a new link-up is loaded one cycle after the rise of up, and a
-  slave can be synced in the link-up state already.
-* ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
-  The cycle after such a write, in which the new setting shows first, is therefore always closed.
-* ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle
-  closed by the write, acceptance is closed for ``n_drop`` cycles in all.
+* The next ``det_mode`` is 0, ``synced`` is 0, or the next ``DET_N`` is below ``trained_min_i``. Up must also
+  have been high in the cycle before, because the trained minimum of a new link-up is loaded one cycle after
+  the rise of up, and a slave can be synced in the link-up state already.
+* ``n_lower`` of ``det_next_i``, a write in this cycle that lowers N, or the timer it loads with ``n_drop - 1``
+  still running. Acceptance is then closed for exactly ``n_drop`` cycles from the one that uses the new N. A
+  second lowering inside the closure keeps the later end.
 * A register retrain in deterministic mode. The request starts a 7-bit timer loaded with N, and
   ``retrain_req_o`` goes to ``ag_train`` when it has run N cycles. Acceptance then stays closed until up falls,
   so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
@@ -1311,10 +1313,10 @@ stream port accepted nothing.
 Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
 one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
-when synced and in deterministic mode and not below the trained minimum, closed after a setting write and
-after a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync,
-one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced
-flags that clear after a link drop and the sync spacing.
+when synced and in deterministic mode and not below the trained minimum, an open cycle that uses the N decided
+for it, closed for ``n_drop`` cycles after a lowering write, single-cycle retrain requests, training's message
+ahead of a sync, one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while
+not taken, synced flags that clear after a link drop and the sync spacing.
 
 Deterministic bounds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1325,12 +1327,11 @@ next in the cycle after, and it leaves with that flit. ``ag_det_bound`` turns th
 every rise of ``STATUS.up``: the transmit drain bound, which ``ag_time`` waits out before a control flit, and
 ``TRAINED_MIN``. Both are registered and zero until the first link-up.
 
-In deterministic mode ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle t, the reliable-mode rule
-holds and besides:
+Whether the die is in deterministic mode in cycle t + 1 is known in cycle t from ``det_mode_next_i``, the mode
+after a register write of cycle t. When it is, ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle
+t, the reliable-mode rule holds and besides:
 
-- ``det_open_i`` is high, which is ``det_open_next`` of ``ag_time``, the acceptance state of cycle t + 1, and
-  no write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE`` completes (``det_write_i``), so a beat is never accepted
-  under settings older than its own cycle,
+- ``det_open_i`` is high, which is ``det_open_next`` of ``ag_time``, the acceptance state of cycle t + 1,
 - nothing older than the beat accepted in t is left in the queue, and no unflagged stream message is in the
   arbiter's stage, in the packer or leaving the queue in t,
 - the stream bank holds a credit for that beat and one more,

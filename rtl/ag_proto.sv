@@ -47,7 +47,7 @@ module ag_proto
     // DETERMINISTIC STREAM SENDING
     input  det_cfg_t                   det_cfg_i,
     input  logic                       det_open_i,
-    input  logic                       det_write_i,
+    input  logic                       det_mode_next_i,
     input  logic                       det_slot_i,
     input  logic     [StreamBankW-1:0] det_bank_i,
     input  logic                       det_plain_i,
@@ -367,7 +367,7 @@ module ag_proto
       .rx_first_o     (stream_first),
       .det_cfg_i      (det_cfg_i),
       .det_open_i     (det_open_i),
-      .det_write_i    (det_write_i),
+      .det_mode_next_i(det_mode_next_i),
       .det_slot_i     (det_slot_i),
       .det_bank_i     (det_bank_i),
       .det_plain_i    (det_plain_i),

@@ -72,7 +72,7 @@ module ag_regs
     // TIME AND DETERMINISTIC LATENCY
     input logic [StampW-1:0] time_i,
     output det_cfg_t det_cfg_o,
-    output logic det_write_o,  // access cycle of a CTRL, DET_N or STREAM_SHARE write
+    output det_cfg_t det_next_o,  // settings after this cycle's write, from the APB inputs
     input det_status_t det_status_i,
     input logic [TrainedMinW-1:0] trained_min_i,
     input logic det_late_i
@@ -545,8 +545,8 @@ module ag_regs
       };
 
   // DETERMINISTIC LATENCY SETTINGS
-  // A write of DET_N is checked against the trained minimum of the same cycle. A lowered N is
-  // announced with the new value, so ag_time closes acceptance in the first cycle that uses it.
+  // A write of DET_N is checked against the trained minimum of the same cycle. A lowering write is flagged
+  // in its own access cycle, so ag_time closes acceptance from the first cycle that uses the new value.
   logic              sync_q;
   logic              det_n_wr;
   logic [ DetNW-1:0] det_n_value;
@@ -555,8 +555,8 @@ module ag_regs
   logic [ShareW-1:0] share_value;
   logic              share_refused;
   logic              det_refused;
-  logic              n_lower_q;
-  logic [ DetNW-1:0] n_drop_q;
+  logic              n_lower;
+  logic [ DetNW-1:0] n_drop;
 
   assign det_n_wr = wr_en && paddr_i == RegDetN;
   assign det_n_value = merge(32'(det_n_q), pwdata_i, wr_mask) [DetNW-1:0];
@@ -566,23 +566,18 @@ module ag_regs
   assign share_value = merge(32'(stream_share_q), pwdata_i, wr_mask) [ShareW-1:0];
   assign share_refused = share_wr && (share_value == 2'd0 || share_value == 2'd3);
   assign det_refused = det_n_refused || share_refused;
+  assign n_lower = det_n_wr && !det_n_refused && det_n_value < det_n_q;
+  assign n_drop = det_n_q - det_n_value;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q         <= 1'b0;
       det_n_q        <= DefDetN;
       stream_share_q <= DefStreamShare;
-      n_lower_q      <= 1'b0;
-      n_drop_q       <= '0;
     end else begin
       sync_q    <= wr_en && paddr_i == RegCtrl && pstrb_i[0] && pwdata_i[6];
-      n_lower_q <= 1'b0;
       if (det_n_wr && !det_n_refused) begin
         det_n_q <= det_n_value;
-        if (det_n_value < det_n_q) begin
-          n_lower_q <= 1'b1;
-          n_drop_q  <= det_n_q - det_n_value;
-        end
       end
       if (share_wr && !share_refused) begin
         stream_share_q <= share_value;
@@ -613,15 +608,25 @@ module ag_regs
     end
   end
 
-  assign det_write_o = wr_en && (paddr_i == RegCtrl || paddr_i == RegDetN || paddr_i == RegStreamShare);
+  // The stream ready and STATUS.det_open of the next cycle are decided in the write cycle, so they see the
+  // settings the write leaves. The lowering flags come straight from the write here.
+  assign det_next_o = '{
+          det_mode: ctrl_d.det_mode,
+          time_master: ctrl_q.time_master,
+          sync_req: 1'b0,
+          n: (det_n_wr && !det_n_refused) ? det_n_value : det_n_q,
+          n_lower: n_lower,
+          n_drop: n_drop,
+          share: (share_wr && !share_refused) ? share_value : stream_share_q
+      };
 
   assign det_cfg_o = '{
           det_mode: ctrl_q.det_mode,
           time_master: ctrl_q.time_master,
           sync_req: sync_q,
           n: det_n_q,
-          n_lower: n_lower_q,
-          n_drop: n_drop_q,
+          n_lower: n_lower,
+          n_drop: n_drop,
           share: stream_share_q
       };
 
@@ -856,7 +861,9 @@ module ag_regs
   `AG_ASSERT(SyncPulse, sync_q |=> !sync_q || $past(wr_en))
   `AG_ASSERT(DetNInRange, det_n_q >= DetNMin && det_n_q <= DetNMax)
   `AG_ASSERT(ShareInRange, stream_share_q == 2'd1 || stream_share_q == 2'd2)
-  `AG_ASSERT(LowerPulseMatches, n_lower_q |-> det_n_q + n_drop_q == $past(det_n_q))
+  `AG_ASSERT(LowerMatches, n_lower |=> det_n_q + $past(n_drop) == $past(det_n_q))
+  `AG_ASSERT(NextIsNext, 1'b1 |=> det_cfg_o.det_mode == $past(det_next_o.det_mode) &&
+                         det_cfg_o.n == $past(det_next_o.n) && det_cfg_o.share == $past(det_next_o.share))
   `AG_ASSERT(NoRefusedChange, $past(det_n_refused) |-> $stable(det_n_q))
   `AG_ASSERT_KNOWN(IrqKnown, irq_o)
   `AG_ASSERT_KNOWN(PreadyKnown, pready_o)

@@ -49,7 +49,7 @@ module ag_stream
     input det_cfg_t det_cfg_i,  // mode and N
     // verilator lint_on UNUSEDSIGNAL
     input logic det_open_i,
-    input logic det_write_i,  // a write to the mode, N or share completes now
+    input logic det_mode_next_i,  // CTRL.det_mode after this cycle's register write
     input logic det_slot_i,  // a beat accepted next cycle makes its flit
     input logic [StreamBankW-1:0] det_bank_i,  // stream credits held by the arbiter
     input logic det_plain_i,  // an unflagged beat is past the queue
@@ -147,7 +147,7 @@ module ag_stream
                        (StreamBankW + 1)'(tx_pop) + (StreamBankW + 1)'(tx_push) + 1'b1;
   assign det_ok = det_open_i && det_slot_i && det_clear && det_bank_ok && !det_plain_i
                   && !(tx_pop && !tx_head.det);
-  assign mode_ok = !det_write_i && (!det_cfg_i.det_mode || det_ok);
+  assign mode_ok = !det_mode_next_i || det_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,8 +206,7 @@ module ag_stream
   // the whole queue is counted as dropped, so the arbiter must not take from it in that cycle
   `AG_ASSERT(NoTakeAtCold, !(tx_valid_o && tx_ready_i && cold_start_i))
   `AG_ASSERT(NoAcceptWhileClosed, s_axis_tready_o && !drain_q |-> $past(link_up_i && enable_i))
-  `AG_ASSERT(FlaggedOnlyWhenOpen, det_accept_o |-> $past
-                                  (det_cfg_i.det_mode && det_ok && !det_write_i))
+  `AG_ASSERT(FlaggedOnlyWhenOpen, det_accept_o |-> $past(det_mode_next_i && det_ok))
   `AG_ASSERT(FlaggedNeverQueued, det_accept_o && link_up_i |-> det_clear)
   `AG_ASSERT_KNOWN(TxValidKnown, tx_valid_o)
   `AG_COVER(ColdWithOpenInput, cold_start_i && in_open_q)

@@ -8,9 +8,9 @@ module ag_time
     // SETTINGS
     // verilator lint_off UNUSEDSIGNAL
     input det_cfg_t det_cfg_i,  // the share is the stream sender's
+    input det_cfg_t det_next_i,  // settings after this cycle's register write
     // verilator lint_on UNUSEDSIGNAL
     input logic retrain_req_i,  // CTRL.retrain pulse
-    input logic det_write_i,  // APB access cycle of a CTRL, DET_N or STREAM_SHARE write
     input logic [7:0] tx_drain_i,  // accepted beat to its flit's launch, cycles
     input logic [TrainedMinW-1:0] trained_min_i,
 
@@ -146,11 +146,11 @@ module ag_time
 
   // DETERMINISTIC ACCEPTANCE
   // det_open_q is the acceptance state of the current cycle, and its next value goes to the stream
-  // sender, whose ready is a register. A write to CTRL, DET_N or STREAM_SHARE closes the cycle after
-  // its access, in which the new setting shows first. A lowered N then keeps acceptance closed for
-  // n_drop cycles in all, and a register retrain in deterministic mode until the retrain starts.
+  // sender, whose ready is a register. Both are decided on the settings that a register write of this
+  // cycle leaves, so a write that lowers N closes the next n_drop cycles and any other write takes
+  // effect without a closure. A register retrain in deterministic mode closes until the retrain starts.
   logic [DetNW-1:0] drop_timer_q;
-  logic             drop_close;
+  logic [DetNW-1:0] drop_left;
   logic             retrain_wait_q;
   logic             retrain_hold;
   logic             retrain_sent_q;  // closed from the retrain request until up falls
@@ -162,14 +162,14 @@ module ag_time
   logic             det_open_q;
   logic [      7:0] closed_q;
 
-  assign drop_close = det_cfg_i.n_lower && det_cfg_i.n_drop > DetNW'(1);
+  assign drop_left = (drop_timer_q != '0) ? drop_timer_q - 1'b1 : '0;
   assign retrain_fire = retrain_wait_q && retrain_timer_q == DetNW'(1);
   assign retrain_hold = retrain_wait_q || retrain_sent_q || (retrain_req_i && det_cfg_i.det_mode);
   assign ctrl_busy_d = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
                                      hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
                                      (own_valid && own_ready));
-  assign det_open_d = det_cfg_i.det_mode && synced && up_i && up_q && tx_new_ok_i && !det_write_i && !drop_close &&
-                      drop_timer_q == '0 && !retrain_hold && TrainedMinW'(det_cfg_i.n) >= trained_min_i &&
+  assign det_open_d = det_next_i.det_mode && synced && up_i && up_q && tx_new_ok_i && !det_next_i.n_lower &&
+                      drop_timer_q == '0 && !retrain_hold && TrainedMinW'(det_next_i.n) >= trained_min_i &&
                       !ctrl_busy_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,10 +182,11 @@ module ag_time
       up_q            <= 1'b0;
       closed_q        <= '1;
     end else begin
-      if (drop_close) begin
-        drop_timer_q <= det_cfg_i.n_drop - DetNW'(2);
-      end else if (drop_timer_q != '0) begin
-        drop_timer_q <= drop_timer_q - 1'b1;
+      // a second lowering inside the closure keeps whichever end is later
+      if (det_next_i.n_lower && det_next_i.n_drop - 1'b1 > drop_left) begin
+        drop_timer_q <= det_next_i.n_drop - 1'b1;
+      end else begin
+        drop_timer_q <= drop_left;
       end
 
       retrain_wait_q <= (retrain_wait_q && !retrain_fire) || (retrain_req_i && det_cfg_i.det_mode);
@@ -219,10 +220,11 @@ module ag_time
   `AG_ASSERT(PendHeld, pend_valid_q && !hand_over && flit_en_i |=> pend_valid_q && $stable
                        (pend_msg_q))
   `AG_ASSERT(ClosedForControl, pend_valid_q || flight_q |-> !det_open_q)
-  `AG_ASSERT(OpenNeedsSync, det_open_q |-> $past(synced) && $past(det_cfg_i.det_mode))
-  `AG_ASSERT(OpenNotBelowMin, det_open_q |-> $past(TrainedMinW'(det_cfg_i.n) >= trained_min_i))
-  `AG_ASSERT(ClosedAfterWrite, det_write_i |=> !det_open_q)
-  `AG_ASSERT(ClosedAfterLower, drop_close |=> !det_open_q)
+  `AG_ASSERT(OpenNeedsSync, det_open_q |-> $past(synced) && det_cfg_i.det_mode)
+  `AG_ASSERT(OpenNotBelowMin, det_open_q |-> $past(TrainedMinW'(det_next_i.n) >= trained_min_i))
+  `AG_ASSERT(OpenWithNewN, det_open_q |-> det_cfg_i.n == $past(det_next_i.n))
+  `AG_ASSERT(ClosedAfterLower, det_next_i.n_lower |=> !det_open_q)
+  `AG_ASSERT(LowerClosesDrop, det_next_i.n_lower |=> drop_timer_q >= $past(det_next_i.n_drop) - 1'b1)
   `AG_ASSERT(RetrainPulse, retrain_req_o |=> !retrain_req_o)
   `AG_ASSERT(RetrainWaitClosed, retrain_wait_q |-> !det_open_q)
   `AG_ASSERT(TrainFirst,
@@ -231,6 +233,7 @@ module ag_time
   `AG_ASSERT_KNOWN(OpenKnown, det_open_d)
   `AG_COVER(ControlWaitsForDrain, pend_valid_q && !flight_q && !drain_done)
   `AG_COVER(RetrainDelayed, retrain_fire)
-  `AG_COVER(LowerCloses, drop_close && det_open_q)
+  `AG_COVER(LowerCloses, det_next_i.n_lower && det_open_q)
+  `AG_COVER(OpenAcrossWrite, det_open_q && det_open_d && $past(det_open_q) && det_next_i.n != det_cfg_i.n)
 
 endmodule

@@ -191,7 +191,7 @@ module ag_top
 
   // TIME AND DETERMINISTIC LATENCY
   det_cfg_t                                         det_cfg;
-  logic                                             det_write;
+  det_cfg_t                                         det_next;
   logic                                             det_open_next;
   det_status_t                                      det_status;
   train_cfg_t                                       train_cfg;
@@ -377,7 +377,7 @@ module ag_top
       .axi_resp_drop_i     (axi_resp_drop),
       .time_i              (time_o),
       .det_cfg_o           (det_cfg),
-      .det_write_o         (det_write),
+      .det_next_o          (det_next),
       .det_status_i        (det_status),
       .trained_min_i       (trained_min),
       .det_late_i          (det_late)
@@ -393,7 +393,7 @@ module ag_top
       .rst_ni            (rst_n),
       .det_cfg_i         (det_cfg),
       .retrain_req_i     (cfg.retrain_req),
-      .det_write_i       (det_write),
+      .det_next_i        (det_next),
       .tx_drain_i        (tx_drain),
       .trained_min_i     (trained_min),
       .state_i           (train_status.state),
@@ -661,7 +661,7 @@ module ag_top
       .time_i               (time_o[31:0]),
       .det_cfg_i            (det_cfg),
       .det_open_i           (det_open_next),
-      .det_write_i          (det_write),
+      .det_mode_next_i      (det_next.det_mode),
       .det_slot_i           (det_slot),
       .det_bank_i           (stream_bank),
       .det_plain_i          (det_plain || stream_staged),

@@ -186,7 +186,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | `time_marker` is a known failure | The test does not reach a sync or acknowledge flit with a marker one flit ahead on seed 414, so that part of its R5 case is not shown. |
 | `axi_link_down` fails on seed 163 (known failure in `make test-top`): two transactions of die A complete normally after `CTRL.link_en` is cleared, where the test allows one (a response already on the port) | It passed before the pattern-test window fix, which made every link-up two cycles later and moved the traffic. Seeds 263 and 363 pass. Whether a response queued in the subordinate port at the entry to link down for good is shown normally against the specification, or the test's count is too tight, has not been decided. |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
-| Any write to `CTRL`, `DET_N` or `STREAM_SHARE` closes deterministic acceptance for one cycle | The specification lets a raised `DET_N` take effect at once. The one-cycle closure keeps the flag and due time of a beat from mixing two settings. |
 | Resent flits leave at every second flit time at x16 | The replay buffer has one port, and a flit is staged in four reads plus one cycle, one cycle more than a flit time at x16. At x8 and x4 they leave back to back. The replay goodput test still reaches 95.6%. |
 | The reset counts can miss acks that the survivor never decoded | The survivor stops its receive lanes when the reset die's first training message arrives on the sideband. With a long lane delay and a short sideband delay that message overtakes the reset die's last whole flits, and the acks in them are lost, so the survivor counts more than the rule of the reset table. `reset_a` and `reset_b` count exactly on 22 seeds with random wire (4 to 39 cycles) and sideband delays. With the sideband delay forced to 8 cycles and the reset to 20, 2 of 6 long-wire seeds count 1 beat and 3 to 6 messages too many. A fix is to keep the receive lanes in flit mode until the flits on the wire have arrived. |
 | The AXI bridge's planted faults are not in `make mutants-ci` | All four rows are killed or proved, but the proof of M28 (a reset value) takes about 29 minutes, over the 15-minute limit of a fault run. |
