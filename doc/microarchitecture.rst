@@ -1341,10 +1341,18 @@ The send path keeps the number of cycles to its next flit choice. At a choice it
 more when a marker goes ahead of the flit just chosen, and it counts down from there. Nothing but a nak word can
 move a choice later, and the count then waits at zero. A beat accepted in t + 1 is picked in t + 2 and joins
 the next choice if that lies later, so ``det_slot_o`` is high while the count lies in 3 to k + 2, where k is the
-number of kept beats of the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at most k flagged
-beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats per flit time. We
-keep the window at the end of the flit time because a beat accepted earlier would only wait longer for the
-same flit.
+number of kept slots still free in the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at
+most k flagged beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats
+per flit time. We keep the window at the end of the flit time because a beat accepted earlier would only wait
+longer for the same flit.
+
+The kept slots are normally all free when the window opens, because beats of the window are picked after it.
+The exception is a warm retrain. A flagged beat accepted before the link dropped can sit in a kept slot of a
+packed flit that was not yet sent, and it leaves with the first new payload flits after the replay. Counting
+the keep instead of the free slots let a new beat find no kept slot, wait a flit in the queue and arrive a flit
+time late (``det_x4`` on seeds 403 and 442). A beat that waits in the queue also breaks the rule that nothing
+older is queued at an acceptance, which the ``FlaggedNeverQueued`` assertion of ``ag_stream`` caught on seeds
+441 and 443.
 
 With B the beat time (1, 2 or 4 cycles), W = 4B, D the ``RTT.one_way`` field, r bit 0 of ``RTT.rtt`` and S the
 largest share (2), the terms are:

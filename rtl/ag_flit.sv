@@ -105,7 +105,7 @@ module ag_flit
   logic       [         2:0]            held_stream;
   logic       [         4:0]            held_coh;
   logic       [  ShareW-1:0]            keep;
-  logic       [  ShareW-1:0]            next_keep;
+  logic       [  ShareW-1:0]            next_free;
   logic       [  ShareW-1:0]            window_beats;
   logic       [         4:0]            to_choice;
 
@@ -156,7 +156,7 @@ module ag_flit
       .count_o          (pack_count),
       .map_o            (pack_map),
       .slots_o          (pack_slots),
-      .next_keep_o      (next_keep),
+      .next_free_o      (next_free),
       .plain_stream_o   (det_plain_o),
       .held_stream_o    (held_stream),
       .held_coh_o       (held_coh)
@@ -209,8 +209,9 @@ module ag_flit
   // STREAM WINDOW
   // A beat accepted in cycle t + 1 is picked in t + 2 and joins the flit chosen next if that comes later.
   // The last beats-per-flit cycles before that point form the window, which sets both the share and the
-  // wait for the flit. The flit's own keep counts, so a change of STREAM_SHARE waits for a new flit.
-  assign window_beats = (next_keep < keep) ? next_keep : keep;
+  // wait for the flit. The free kept slots of that flit count, so a change of STREAM_SHARE waits for a new
+  // flit and a beat left in a kept slot from before a retrain shortens the window.
+  assign window_beats = (next_free < keep) ? next_free : keep;
   assign det_slot_o   = (window_beats != '0) && (to_choice >= 5'd3)
                         && (to_choice <= 5'(window_beats) + 5'd2);
   assign tx_new_ok_o = tx_new_ok;

@@ -22,7 +22,7 @@ module ag_flit_pack
     output logic       [NumSlots-1:0][SlotW-1:0] slots_o,
 
     // DETERMINISTIC STREAM
-    output logic [ShareW-1:0] next_keep_o,  // kept beats of the flit sent next, after this cycle's take
+    output logic [ShareW-1:0] next_free_o,  // free kept slots of the flit sent next, after this cycle
     output logic plain_stream_o,  // an unflagged stream message is in either image
 
     // MESSAGES HELD IN BOTH IMAGES
@@ -77,6 +77,7 @@ module ag_flit_pack
   logic                kept_room;
   logic [         3:0] others;
   logic                done;
+  logic                next_image;  // image sent next, after this cycle
 
   // HANDSHAKE
   // A pick is taken only if it fits, so the arbiter may offer a message longer than the free space and wait.
@@ -171,6 +172,8 @@ module ag_flit_pack
     end
   end
 
+  assign next_image = closed_d ? !open_d : open_d;
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +206,10 @@ module ag_flit_pack
   assign count_o           = image_q[send_image].count;
   assign map_o             = image_q[send_image].map;
   assign slots_o           = image_q[send_image].slots;
-  assign next_keep_o       = image_d[closed_d?!open_d : open_d].keep;
+
+  // A flagged beat accepted before a warm retrain can still sit in the kept slots of the flit sent next, so
+  // the window counts the kept slots left, not the keep.
+  assign next_free_o = image_d[next_image].keep - image_d[next_image].kept;
 
   // HELD MESSAGES
   always_comb begin
