@@ -1376,7 +1376,7 @@ largest share (2), the terms are:
      - transmit pipeline of ``ag_flit`` with a marker ahead of the flit
    * - first word to the far arrival stamp
      - D + r
-     - an odd lane round trip may leave this direction one cycle longer than D
+     - read on the far counter, see below
    * - arrival stamp to the last beat
      - 4B
      - receive pipeline of ``ag_lane`` and the beat register
@@ -1394,6 +1394,15 @@ direction: the other classes never take kept slots, link credit messages go only
 classes, and the die sends control flits only after acceptance has closed and the drain bound has passed.
 Errors are not covered, because a replay or more than one nak word delays a beat past its due time, and it is
 then delivered late.
+
+The term r is not a lane effect. Due times are compared on the far die's counter, and the slave steps its
+counter by ``t1 + D - t2`` with D the round trip halved and rounded down. With d1 and d2 the delays from the
+master to the slave and back, the slave then reads the master's count plus D - d1. A beat from the master
+therefore reaches the slave D cycles later on the slave's counter, and a beat from the slave reaches the
+master d1 + d2 - D = D + r cycles later on the master's counter. Equal delays in both directions give an even
+round trip and r = 0. We keep r on both dies. ``TRAINED_MIN`` is loaded at link-up, while
+``CTRL.time_master`` can be written at any time, and the term costs the master one cycle only on a link whose
+directions differ by an odd number of cycles.
 
 The bound is checked in every top-level test. ``ag_det_bound`` holds, for simulation only, the acceptance cycle
 of every flagged beat that has not launched, and asserts that none gets older than the drain bound, one cycle

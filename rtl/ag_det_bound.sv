@@ -52,7 +52,9 @@ module ag_det_bound
     endcase
   end
 
-  // The lane round trip is odd when one direction is a cycle longer, and that one may be this die's.
+  // The slave steps by half the round trip rounded down, so on an odd round trip a beat from the slave
+  // reaches the master one cycle after D on the master's counter. Kept on both roles, which can change
+  // after the bound is loaded.
   assign far_one_way = sum_t'(one_way_i) + sum_t'(rtt_odd_i);
   assign drain = sum_t'(WindowLat + NakWords + LaneTxLat + MarkerWords) + 2 * beat;
   assign minimum = drain + far_one_way + 4 * beat + sum_t'(ExtractLat + DetReleaseLat);
