@@ -63,7 +63,7 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   `DET_N` (24 to 64) and are presented on the far `m_axis` in their due cycle. Acceptance is gated by sync,
   credits and a kept stream share of one or two beats per flit, closes for a lowered `DET_N`, before control
   flits and before a register retrain, and a trained minimum computed at every link-up refuses any `DET_N`
-  below it. Late beats are delivered at once and counted. Use case one passes at x16 and x8 and has a known failure at x4.
+  below it. Late beats are delivered at once and counted. Use case one passes at x16, x8 and x4.
 
 ## Build and test
 
@@ -115,7 +115,7 @@ delayed lane, with the other lanes' skew on top.
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
 | Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 33, 38, 50: 12,963, 6,748 and 3,712 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
-| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 32 to 70, 407 retrains in deterministic mode, 94 refused every N, 102,056 beats all exact. x8: 38 to 76, 354 and 147, 44,728 beats all exact. x4: known failure | `make test-top` (det_x16, det_x8, det_x4) |
+| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 32 to 70, 407 retrains in deterministic mode, 94 refused every N, 102,056 beats all exact. x8: 38 to 76, 354 and 147, 44,728 beats all exact. x4: 49 to 88, 181 and 320, 11,846 beats all exact | `make test-top` (det_x16, det_x8, det_x4) |
 | Trained minimum, D the one-way delay and r bit 0 of the round trip | none set (`DET_N` 24 to 64) | D + r + 20, 26 and 38 at x16, x8 and x4. At most 64 up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Worst acceptance-to-far-message time within 1 to 3 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4) |
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
@@ -182,7 +182,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 
 | Item | Reason |
 | --- | --- |
-| `det_x4` (use case one at x4, 500 retrains) is a known failure in `make test-top` | One beat from die B to die A is shown 10 cycles after its due time at cycle 1,220,950 of the run. The cause has not been looked into. `det_x16` and `det_x8` pass. |
 | `time_marker` is a known failure | The test does not reach a sync or acknowledge flit with a marker one flit ahead on seed 414, so that part of its R5 case is not shown. |
 | `axi_link_down` fails on seed 163 (known failure in `make test-top`): two transactions of die A complete normally after `CTRL.link_en` is cleared, where the test allows one (a response already on the port) | It passed before the pattern-test window fix, which made every link-up two cycles later and moved the traffic. Seeds 263 and 363 pass. Whether a response queued in the subordinate port at the entry to link down for good is shown normally against the specification, or the test's count is too tight, has not been decided. |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
