@@ -1292,9 +1292,12 @@ same cycle. Mode and N are taken from ``det_next_i``, the settings that a regist
 leaves, so a write that changes nothing, raises N or touches another field of ``CTRL`` leaves acceptance as it
 was. The next value is low when any of these holds in the current cycle:
 
-* The next ``det_mode`` is 0, ``synced`` is 0, or the next ``DET_N`` is below ``trained_min_i``. Up must also
-  have been high in the cycle before, because the trained minimum of a new link-up is loaded one cycle after
-  the rise of up, and a slave can be synced in the link-up state already.
+* The next ``det_mode`` is 0, the next ``synced`` is 0, or the next ``DET_N`` is below ``trained_min_i``. Up
+  must also have been high in the cycle before, because the trained minimum of a new link-up is loaded one
+  cycle after the rise of up, and a slave can be synced in the link-up state already. The next ``synced``
+  comes from ``ag_time_sync`` before its flags are registered, so acceptance opens in the cycle in which
+  ``STATUS.synced`` rises and is closed in the cycle after the launch of a sync requested by ``CTRL.sync``, in
+  which the flag falls.
 * ``n_lower`` of ``det_next_i``, a write in this cycle that lowers N, or the timer it loads with ``n_drop - 1``
   still running. Acceptance is then closed for exactly ``n_drop`` cycles from the one that uses the new N. A
   second lowering inside the closure keeps the later end.

@@ -60,6 +60,7 @@ module ag_time
   logic                   sync_launch;
   logic                   ack_launch;
   logic                   synced;
+  logic                   synced_next;
 
   ag_time_count u_count (
       .clk_i        (clk_i),
@@ -89,7 +90,8 @@ module ag_time
       .step_o         (step),
       .step_offset_o  (step_offset),
       .step_busy_i    (step_busy),
-      .synced_o       (synced)
+      .synced_o       (synced),
+      .synced_next_o  (synced_next)
   );
 
   // CONTROL MESSAGE MERGE
@@ -168,7 +170,7 @@ module ag_time
   assign ctrl_busy_d = flit_en_i && ((pend_valid_q && !hand_over) || (flight_q && !ctrl_tx_launch_i) ||
                                      hand_over || (train_ctrl_valid_i && train_ctrl_ready_o) ||
                                      (own_valid && own_ready));
-  assign det_open_d = det_next_i.det_mode && synced && up_i && up_q && tx_new_ok_i && !det_next_i.n_lower &&
+  assign det_open_d = det_next_i.det_mode && synced_next && up_i && up_q && tx_new_ok_i && !det_next_i.n_lower &&
                       drop_timer_q == '0 && !retrain_hold && TrainedMinW'(det_next_i.n) >= trained_min_i &&
                       !ctrl_busy_d;
 
@@ -220,7 +222,8 @@ module ag_time
   `AG_ASSERT(PendHeld, pend_valid_q && !hand_over && flit_en_i |=> pend_valid_q && $stable
                        (pend_msg_q))
   `AG_ASSERT(ClosedForControl, pend_valid_q || flight_q |-> !det_open_q)
-  `AG_ASSERT(OpenNeedsSync, det_open_q |-> $past(synced) && det_cfg_i.det_mode)
+  `AG_ASSERT(OpenNeedsSync, det_open_q |-> $past(synced_next) && det_cfg_i.det_mode)
+  `AG_ASSERT(OpenOnlySynced, det_open_q && $past(up_i) && up_i && $stable(det_cfg_i.time_master) |-> synced)
   `AG_ASSERT(OpenNotBelowMin, det_open_q |-> $past(TrainedMinW'(det_next_i.n) >= trained_min_i))
   `AG_ASSERT(OpenWithNewN, det_open_q |-> det_cfg_i.n == $past(det_next_i.n))
   `AG_ASSERT(ClosedAfterLower, det_next_i.n_lower |=> !det_open_q)

@@ -34,7 +34,8 @@ module ag_time_sync
     output logic [StampW-1:0] step_offset_o,
     input  logic              step_busy_i,
 
-    output logic synced_o
+    output logic synced_o,
+    output logic synced_next_o  // the flag as it will stand next cycle, before the link gate
 );
 
   `include "ag_assert.svh"
@@ -248,11 +249,38 @@ module ag_time_sync
   end
 
   assign msg_valid_o = sync_valid_q || ack_valid_q;
+
+  // NEXT SYNCED STATE
+  // Acceptance is registered, so it follows this value to rise and fall in the same cycle as the flag.
+  logic master_synced_d;
+  logic slave_synced_d;
+
+  always_comb begin
+    master_synced_d = master_synced_q;
+    if (!master_on) begin
+      master_synced_d = 1'b0;
+    end else if (ack_match) begin
+      master_synced_d = 1'b1;
+    end else if (in_air_q && sync_launch_i && sync_ctrl_q) begin
+      master_synced_d = 1'b0;
+    end
+
+    slave_synced_d = slave_synced_q;
+    if (time_master_i || !link_live) begin
+      slave_synced_d = 1'b0;
+    end else if (ack_in_air_q && ack_launch_i) begin
+      slave_synced_d = 1'b1;
+    end
+  end
+
+  assign synced_next_o = time_master_i ? master_synced_d : slave_synced_d;
   // Both flags clear a cycle after the link state changes, so the state gates them as well.
   assign synced_o    = time_master_i ? master_synced_q && up_i : slave_synced_q && link_live;
 
   // ASSERTIONS
   `AG_ASSERT(OneRole, !(sync_valid_q && ack_valid_q))
+  `AG_ASSERT(NextIsNext, $past(time_master_i) == time_master_i |-> $past(synced_next_o) == (time_master_i ?
+                         master_synced_q : slave_synced_q))
   `AG_ASSERT(MasterNeverSteps, time_master_i |-> !take)
   `AG_ASSERT(SyncInOrder, !(sync_valid_q && in_air_q) && !(in_air_q && wait_ack_q))
   `AG_ASSERT(AckAfterStep, $rose(ack_valid_q) |-> $past(step_busy_i))
