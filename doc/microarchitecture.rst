@@ -1215,15 +1215,16 @@ while not taken, a right CRC on every sent message, training ahead of the mailbo
 message, and no mailbox send while busy.
 
 A write of ``DET_N`` or ``STREAM_SHARE`` is checked on the written field after the byte strobes are merged in,
-so bits above the field play no part. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in
-``det_cfg_o`` for one cycle, in the same cycle as the new value, with ``n_drop`` holding the old value minus
-the new. The compare against ``trained_min_i`` uses the value of the write cycle. ``ERR_STATUS.det_min`` is
+so bits above the field play no part. The compare against ``trained_min_i`` uses the value of the write cycle.
+Besides the settings in force (``det_cfg_o``), the unit drives ``det_next_o``, the mode, N and share that the
+write of the current cycle leaves. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in the access
+cycle, with ``n_drop`` holding the old value minus the new. ``ERR_STATUS.det_min`` is
 set by a compare of ``trained_min_i`` with ``DET_N`` in two cases: four cycles after the rise of ``STATUS.up``,
 by which time the bound has been registered, and in any cycle in which ``trained_min_i`` changes.
 ``CTRL.sync`` becomes a one-cycle ``sync_req`` one cycle after the write, and ``det_late_i`` counts in
-``CNT_LATE``. ``det_write_o`` is high in the access cycle of a write to ``CTRL``, ``DET_N`` or
-``STREAM_SHARE``. It is decoded from the APB inputs without a register, because it closes stream acceptance in
-the next cycle.
+``CNT_LATE``. ``det_next_o`` is decoded from the APB inputs without a register, because the stream ready and
+``STATUS.det_open`` of the next cycle are set from it. The path runs from ``pwdata_i`` through the strobe merge
+and a 7-bit compare into the ready flop of ``ag_stream``.
 
 ag_time
 -------
@@ -1322,15 +1323,19 @@ Acceptance
 
 ``det_open_q`` holds the acceptance state of the current cycle and drives ``STATUS.det_open``. Its next value
 leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
-same cycle. The next value is low when any of these holds in the current cycle:
+same cycle. Mode and N are taken from ``det_next_i``, the settings that a register write in the current cycle
+leaves, so a write that changes nothing, raises N or touches another field of ``CTRL`` leaves acceptance as it
+was. The next value is low when any of these holds in the current cycle:
 
-* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``. Up must also have been high in
-  the cycle before, because the trained minimum of a new link-up is loaded one cycle after the rise of up, and a
-  slave can be synced in the link-up state already.
-* ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
-  The cycle after such a write, in which the new setting shows first, is therefore always closed.
-* ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle
-  closed by the write, acceptance is closed for ``n_drop`` cycles in all.
+* The next ``det_mode`` is 0, the next ``synced`` is 0, or the next ``DET_N`` is below ``trained_min_i``. Up
+  must also have been high in the cycle before, because the trained minimum of a new link-up is loaded one
+  cycle after the rise of up, and a slave can be synced in the link-up state already. The next ``synced``
+  comes from ``ag_time_sync`` before its flags are registered, so acceptance opens in the cycle in which
+  ``STATUS.synced`` rises and is closed in the cycle after the launch of a sync requested by ``CTRL.sync``, in
+  which the flag falls.
+* ``n_lower`` of ``det_next_i``, a write in this cycle that lowers N, or the timer it loads with ``n_drop - 1``
+  still running. Acceptance is then closed for exactly ``n_drop`` cycles from the one that uses the new N. A
+  second lowering inside the closure keeps the later end.
 * A register retrain in deterministic mode. The request starts a 7-bit timer loaded with N, and
   ``retrain_req_o`` goes to ``ag_train`` when it has run N cycles. Acceptance then stays closed until up falls,
   so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
@@ -1346,10 +1351,10 @@ stream port accepted nothing.
 Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
 one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
-when synced and in deterministic mode and not below the trained minimum, closed after a setting write and
-after a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync,
-one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced
-flags that clear after a link drop and the sync spacing.
+when synced and in deterministic mode and not below the trained minimum, an open cycle that uses the N decided
+for it, closed for ``n_drop`` cycles after a lowering write, single-cycle retrain requests, training's message
+ahead of a sync, one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while
+not taken, synced flags that clear after a link drop and the sync spacing.
 
 Deterministic bounds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1360,12 +1365,11 @@ next in the cycle after, and it leaves with that flit. ``ag_det_bound`` turns th
 every rise of ``STATUS.up``: the transmit drain bound, which ``ag_time`` waits out before a control flit, and
 ``TRAINED_MIN``. Both are registered and zero until the first link-up.
 
-In deterministic mode ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle t, the reliable-mode rule
-holds and besides:
+Whether the die is in deterministic mode in cycle t + 1 is known in cycle t from ``det_mode_next_i``, the mode
+after a register write of cycle t. When it is, ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle
+t, the reliable-mode rule holds and besides:
 
-- ``det_open_i`` is high, which is ``det_open_next`` of ``ag_time``, the acceptance state of cycle t + 1, and
-  no write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE`` completes (``det_write_i``), so a beat is never accepted
-  under settings older than its own cycle,
+- ``det_open_i`` is high, which is ``det_open_next`` of ``ag_time``, the acceptance state of cycle t + 1,
 - nothing older than the beat accepted in t is left in the queue, and no unflagged stream message is in the
   arbiter's stage, in the packer or leaving the queue in t,
 - the stream bank holds a credit for that beat and one more,
@@ -1375,10 +1379,18 @@ The send path keeps the number of cycles to its next flit choice. At a choice it
 more when a marker goes ahead of the flit just chosen, and it counts down from there. Nothing but a nak word can
 move a choice later, and the count then waits at zero. A beat accepted in t + 1 is picked in t + 2 and joins
 the next choice if that lies later, so ``det_slot_o`` is high while the count lies in 3 to k + 2, where k is the
-number of kept beats of the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at most k flagged
-beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats per flit time. We
-keep the window at the end of the flit time because a beat accepted earlier would only wait longer for the
-same flit.
+number of kept slots still free in the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at
+most k flagged beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats
+per flit time. We keep the window at the end of the flit time because a beat accepted earlier would only wait
+longer for the same flit.
+
+The kept slots are normally all free when the window opens, because beats of the window are picked after it.
+The exception is a warm retrain. A flagged beat accepted before the link dropped can sit in a kept slot of a
+packed flit that was not yet sent, and it leaves with the first new payload flits after the replay. Counting
+the keep instead of the free slots let a new beat find no kept slot, wait a flit in the queue and arrive a flit
+time late (``det_x4`` on seeds 403 and 442). A beat that waits in the queue also breaks the rule that nothing
+older is queued at an acceptance, which the ``FlaggedNeverQueued`` assertion of ``ag_stream`` caught on seeds
+441 and 443.
 
 With B the beat time (1, 2 or 4 cycles), W = 4B, D the ``RTT.one_way`` field, r bit 0 of ``RTT.rtt`` and S the
 largest share (2), the terms are:
@@ -1402,7 +1414,7 @@ largest share (2), the terms are:
      - transmit pipeline of ``ag_flit`` with a marker ahead of the flit
    * - first word to the far arrival stamp
      - D + r
-     - an odd lane round trip may leave this direction one cycle longer than D
+     - read on the far counter, see below
    * - arrival stamp to the last beat
      - 4B
      - receive pipeline of ``ag_lane`` and the beat register
@@ -1420,6 +1432,15 @@ direction: the other classes never take kept slots, link credit messages go only
 classes, and the die sends control flits only after acceptance has closed and the drain bound has passed.
 Errors are not covered, because a replay or more than one nak word delays a beat past its due time, and it is
 then delivered late.
+
+The term r is not a lane effect. Due times are compared on the far die's counter, and the slave steps its
+counter by ``t1 + D - t2`` with D the round trip halved and rounded down. With d1 and d2 the delays from the
+master to the slave and back, the slave then reads the master's count plus D - d1. A beat from the master
+therefore reaches the slave D cycles later on the slave's counter, and a beat from the slave reaches the
+master d1 + d2 - D = D + r cycles later on the master's counter. Equal delays in both directions give an even
+round trip and r = 0. We keep r on both dies. ``TRAINED_MIN`` is loaded at link-up, while
+``CTRL.time_master`` can be written at any time, and the term costs the master one cycle only on a link whose
+directions differ by an odd number of cycles.
 
 The bound is checked in every top-level test. ``ag_det_bound`` holds, for simulation only, the acceptance cycle
 of every flagged beat that has not launched, and asserts that none gets older than the drain bound, one cycle
