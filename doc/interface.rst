@@ -397,7 +397,7 @@ The link supports a wire delay of up to 40 cycles in each direction, counted fro
 
 The reset values of the credit registers reserve 4 head credits for every class and 4 data credits for each data
 class (1, 3, 5, 6, 7 and 8), leave a head pool of 220 and a data pool of 232, and cap every class at 140 shared
-head credits and 128 shared data credits. With both dies at these values and any wire delay up to 40 cycles:
+head credits and 108 shared data credits. With both dies at these values and any wire delay up to 40 cycles:
 
 * A class alone reaches its full rate at x16, which is one message per cycle for one-slot messages and three
   five-slot messages per flit (0.75 per cycle).
@@ -493,6 +493,15 @@ common wire delay does not count against this figure. The receiver is locked whe
 next two markers are right on every active lane (code, logical lane and count). A wrong marker or a missing
 one before that restarts the deskew. With clean markers on every active lane, the receiver locks within 256
 cycles of the first align-mode marker reaching it.
+
+Receive lanes after flits. When a die leaves the flit states (ping, link-up and up) for any other state, its
+transmit lanes follow the new state at once, but its receive lanes go on taking flits for 64 cycles. This
+covers the flits that the peer sent whole before it stopped and that are still on the wire, up to the wire
+limit, the skew and the receive path. Their headers are used as set out under Replay, so an ack that the peer
+sent just before a reset is taken even when its first training message arrives on the sideband ahead of those
+flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit that
+fails its checks is counted as a CRC error as usual. A die in request does not move to pattern while its
+receive lanes still take flits.
 
 Training and link states
 ------------------------
@@ -617,7 +626,8 @@ The state is shown in ``STATUS.state``. Lanes are described under Lanes above.
    * - 2
      - request
      - off
-     - the die holds the peer's train request and the peer holds its own, to pattern
+     - the die holds the peer's train request, the peer holds its own, and the receive lanes have stopped
+       taking flits (see Lanes), to pattern
    * - 3
      - pattern
      - pattern
@@ -647,12 +657,14 @@ The state is shown in ``STATUS.state``. Lanes are described under Lanes above.
      - off
      - ``BACKOFF`` cycles have passed, to request
 
-``CTRL.link_en`` at 0 moves every state to disabled at once. A ``CTRL.retrain`` request moves any state from
-request to up back to request. A new train request or a retrain message from the peer does the same in any
-state from pattern to up. In request a new train request replaces the held one, and a retrain message is
-ignored. A step that lasts ``TRAIN_TIMEOUT`` cycles or more, in any state from request to link-up, fails and
-goes to back-off. The step timer restarts at every state change and at every restart of the training. Every
-entry to request drops everything held from the peer, except the train request that caused the restart.
+``CTRL.link_en`` at 0 moves every state to disabled at once, without passing through another state. The state
+register takes the bit one edge after ``CTRL`` does. After a write that clears it in access cycle A,
+``STATUS.state`` still shows the old state in A + 1 and is disabled from A + 2. A ``CTRL.retrain`` request moves
+any state from request to up back to request. A new train request or a retrain message from the peer does the
+same in any state from pattern to up. In request a new train request replaces the held one, and a retrain
+message is ignored. A step that lasts ``TRAIN_TIMEOUT`` cycles or more, in any state from request to link-up,
+fails and goes to back-off. The step timer restarts at every state change and at every restart of the training.
+Every entry to request drops everything held from the peer, except the train request that caused the restart.
 
 Acceptance and resend
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1004,6 +1016,8 @@ A reset of die A is a cold link-up for die B. It loses these transfers and no ot
      - not counted
 
 An acknowledgement counts here when it reached B before the cold link-up, in a good flit or in a nak word.
+B takes the acks of every good flit that A sent whole before its reset, whatever the sideband delay, because
+its receive lanes keep taking flits for a while after it leaves up (see Lanes).
 The counters follow this rule, so a transfer that A delivered but had not yet acknowledged to B is counted
 although it was not lost. Both counts can be predicted from the wire and the ports alone. AXI transactions cut by a cold link-up are completed as set out
 under AXI4 ports and are not counted.
@@ -1196,8 +1210,12 @@ the next link-up is certain to be cold, so nothing outstanding can complete. It 
 ``STATUS.axi_down``.
 
 On entry the subordinate port completes every tracked transaction with SLVERR as at a cold link-up, and drops
-R and B received from then on. ``STATUS.axi_down`` is set in the same cycle as the state that causes it. While
-the link is down for good the port accepts new AW and AR at once (with ``CTRL.axi_en`` at 1 and a free
+R and B received from then on. ``STATUS.axi_down`` is set in the same cycle as the state that causes it. An R
+beat or a B that is on the port in the entry cycle was loaded while the link was still up. Like any beat
+already presented it stays and completes unchanged, so one read (when that beat is its last) and one write can
+complete normally from the entry cycle on.
+
+While the link is down for good the port accepts new AW and AR at once (with ``CTRL.axi_en`` at 1 and a free
 tracker), without waiting for the completions under way, and answers each with SLVERR behind them in
 acceptance order: a read gets ``len + 1`` SLVERR beats, and a write gets its W beats accepted and dropped and
 then one SLVERR B. The rule that new requests wait for the SLVERR completions applies only once the link is
@@ -1307,6 +1325,9 @@ deterministic mode, ``STATUS.synced`` is set and none of these closures holds:
 * A retrain requested by ``CTRL.retrain`` closes acceptance and starts only when every beat accepted so far is
   due (``DET_N`` cycles after the request). A retrain started by errors or by the peer is not delayed.
 * While ``DET_N`` is below ``TRAINED_MIN`` acceptance stays closed, until a write of ``DET_N`` is accepted.
+
+No other register write closes acceptance. A beat accepted in the cycle after a write of ``CTRL``, ``DET_N`` or
+``STREAM_SHARE`` already carries the flag and due time of the new setting.
 
 While acceptance is open, the die accepts at most ``STREAM_SHARE`` beats per flit time (4, 8 or 16 cycles at
 x16, x8 and x4). Each flit it sends while in deterministic mode keeps five slots per share beat for the
@@ -1752,7 +1773,7 @@ data fields read as zero and ignore writes.
      - 24:16
      - cap
      - RW
-     - 128
+     - 108
      - Most shared data entries class ``c`` may hold, pending. Read-only zero for classes 0, 2 and 4.
    * - 0x308 + 16c
      - HEAD_ACTIVEc (c = 0 to 8)
@@ -1766,7 +1787,7 @@ data fields read as zero and ignore writes.
      - 8:0, 24:16
      - reserved, cap
      - RO
-     - 4, 128
+     - 4, 108
      - ``DATA_CREDITc`` as advertised (zero for classes 0, 2 and 4).
    * - 0x390
      - POOL
