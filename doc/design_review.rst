@@ -160,12 +160,11 @@ taken into the design, and the test or run that covers it.
        be about 85, and a stalled W then leaves R and stream about 35 entries, 40% of their rate, which
        misses the isolation rule.
      - medium
-     - The data store has 256 entries.
+     - The data store has 256 entries, and the default shared data cap is 108.
      - ``stream_stall`` and ``stream_stall_x4``: the stream sink stalled at the far die while the other data
        classes run, each keeping at least half its rate. ``axi_w_stall`` and ``axi_w_stall_x4``: W held at
-       the far manager port with reads, writes, streams and coherence traffic both ways. R and stream keep
-       their rate at x16 and x4, and every class does at x4. At x16 the A>B coherence snoop class falls to
-       39 to 47% of its rate (known failure).
+       the far manager port with reads, writes, streams and coherence traffic both ways, every class but W,
+       its AW and the B back keeping at least half its rate in every window.
    * - S1
      - Write data accepted by the memory ahead of its address survives a cold link-up that flushes the
        address, so every later write pairs with the previous write's data.

@@ -102,7 +102,7 @@ delayed lane, with the other lanes' skew on top.
 | One-slot coherence classes at x4 with one class stalled at the far die | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.234; request stalled: snoop 0.312 to 0.214, response 0.312 to 0.244 | `make test-top` (coh_stall_x4) |
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Stream, coherence and AXI classes with the far coherence response port, then the far request port, stalled | at least half the rate before the stall | every class in both directions, checked per 4,000-cycle window | `make test-top` (axi_isolation) |
-| AXI reads and writes, streams and coherence classes (30% with data) both ways with W held at the far manager port, 40-cycle wire | at least half the rate before the stall, per window (2,000 cycles at x16, 4,000 at x4) | x4: every class at 65% or more of its rate before the stall in its worst window. x16: R and stream keep their rate, A>B coherence snoop falls to 39 to 47% (known failure) | `make test-top` (axi_w_stall, axi_w_stall_x4) |
+| AXI reads and writes, streams and coherence classes (30% with data) both ways with W held at the far manager port, 40-cycle wire, default credits | at least half the rate before the stall, per window (2,000 cycles at x16, 4,000 at x4) | every class at 62% or more of its rate before the stall in its worst window at x16 (A>B AR), 68% at x4 (A>B AR). Die B holds at most 113 data entries | `make test-top` (axi_w_stall, axi_w_stall_x4) |
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 98.0% (1.911 against 1.950 transfers per cycle, x16, 40-cycle wire), 95.1% while resent flits left at every second flit time | `make test-top` (replay_goodput) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 34, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 120, 128, 143 cycles | 73, 76, 77 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
@@ -127,7 +127,7 @@ delayed lane, with the other lanes' skew on top.
 | Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 9 min 19 s for `bash .ci/run` in a fresh clone on an otherwise idle machine, 67 minutes of processor time (10 min 15 s in the run before, with the older run-time order) | `make ci` |
 
-`make test-top` runs 103 tests. In the last `bash .ci/run`, of the 95 tests then listed, 92 passed and three failed (`det_x4`, `time_marker` and `axi_link_down` seed 163, whose count of normal completions was then one too tight). The eight tests added since and `axi_link_down:163` were run alone with `make test-top TB_TESTS=...`: `axi_w_stall_x4` and `axi_link_down` pass, and `axi_w_stall` and the six `reset_overtake` runs are the known failures below. `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
+`make test-top` runs 105 tests. In the last `bash .ci/run`, of the 95 tests then listed, 92 passed and three failed (`det_x4`, `time_marker` and `axi_link_down` seed 163, whose count of normal completions was then one too tight). The eight AXI isolation and reset-count tests added since (`axi_w_stall`, `axi_w_stall_x4`, `reset_overtake_a` and `reset_overtake_b` on three seeds each) and `axi_link_down:163` pass when run alone with `make test-top TB_TESTS=...` on this tree. `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
 
 ## Planted faults
 
@@ -189,7 +189,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The AXI bridge's planted faults are not in `make mutants-ci` | All four rows are killed or proved, but the proof of M28 (a reset value) takes about 29 minutes, over the 15-minute limit of a fault run. |
 | The replay models have not been timed on all threads since the pipeline model grew | The pipeline model has 4.6 M states since a header can wait in its K stage register, against 3.1 M before. On two threads of a loaded machine it took 852 s and the message model 432 s, over the five-minute aim, which the models met on all threads at the old size (60 s and 93 s). |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
-| `axi_w_stall` (W held at the far manager port at x16) is a known failure | The A>B coherence snoop class keeps 39 to 47% of its rate before the stall, where the isolation rule asks for half, and the request class 55%. Meanwhile the full-rate A>B stream rises from 168 to 255 beats per 2,000 cycles. Die B's data store holds at most 133 entries when read after each stall window, about the W reservation and cap, so the store itself is not full. The cause has not been found. `axi_w_stall_x4` passes. |
 | Planted fault M19 of ag_train survives `lanes_edge:135`, so the ag_train rows stay out of `make mutants-ci` | The fault reads one bit past the lane mask. Verilator gives that bit a random value fixed per run, and the lane count grows only where it is 1 for both directions of a die, which it is not on seed 135. A test with dead lanes in one direction only needs one such bit. |
 | Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
