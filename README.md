@@ -105,9 +105,9 @@ delayed lane, with the other lanes' skew on top.
 | AXI reads and writes, streams and coherence classes (30% with data) both ways with W held at the far manager port, 40-cycle wire | at least half the rate before the stall, per window (2,000 cycles at x16, 4,000 at x4) | x4: every class at 65% or more of its rate before the stall in its worst window. x16: R and stream keep their rate, A>B coherence snoop falls to 39 to 47% (known failure) | `make test-top` (axi_w_stall, axi_w_stall_x4) |
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 98.0% (1.911 against 1.950 transfers per cycle, x16, 40-cycle wire), 95.1% while resent flits left at every second flit time | `make test-top` (replay_goodput) |
 | Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 34, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
-| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 120, 128, 143 cycles | 73, 76, 77 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 51 cycles (worst of 22, 22, 26 held samples) | `make test-top` (replay_hold_*_short) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 77, 85, 93 cycles (worst of 24, 26, 21 held samples) | `make test-top` (replay_hold_*_long) |
+| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 120, 128, 143 cycles | 72, 76, 77 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 51 cycles (worst of 21, 26, 23 held samples) | `make test-top` (replay_hold_*_short) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 22, 22, 19 held samples) | `make test-top` (replay_hold_*_long) |
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
