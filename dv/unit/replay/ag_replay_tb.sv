@@ -1055,6 +1055,93 @@ module ag_replay_tb;
                         gaps[2], replay_takes);
   endtask
 
+  // A nak word that arrives after the own up flag has dropped still acknowledges the flits before it, and it
+  // never restarts. The cold run counts what a cold start drops after it. The warm run takes a link-up that
+  // names the same sequence, which must resend once, and a repeat of the nak word after the link-up, which the
+  // guard keeps from resending again.
+  task automatic down_then_nak(output longint unsigned down);
+    reset_dut();
+    link_up();
+    send_en = 1;
+    new_en = 1;
+    wait_takes(14, 200);
+    new_en = 0;
+    tick(12);
+    peer_header(ACK_ACK, model_oldest + 8'd3);
+    tick(6);
+    up_flag_i = 1'b0;
+    link_up_i = 1'b0;
+    down = cycle;
+    tick(5);
+  endtask
+
+  task automatic test_nak_after_down();
+    longint unsigned down;
+    longint unsigned sent;
+    logic [SeqW-1:0] acked;
+    logic [SeqW-1:0] last;
+    int unsigned got_stream;
+    int unsigned got_coh;
+    int unsigned want_stream;
+    int unsigned want_coh;
+    int unsigned replays;
+    string counts = "";
+
+    // cold, with a stale nak word after the good one
+    down_then_nak(down);
+    replays = replays_seen;
+    acked = model_oldest + 8'd6;
+    nak_word(acked);
+    nak_word(acked - 8'd4);
+    tick(40);
+    if (replays_seen != replays || resent_after(down) != "")
+      fail($sformatf("nak word with the up flag clear restarted: %0d pulses, resent %s", replays_seen - replays,
+                     resent_after(down)));
+    want_stream = 0;
+    want_coh = 0;
+    last = model_next - 8'd1;
+    for (logic [SeqW-1:0] seq = acked; seq != model_next; seq++) begin
+      want_stream += image_stream[seq];
+      want_coh += image_coh[seq];
+    end
+    cold_counts(got_stream, got_coh);
+    counts = $sformatf("%0d/%0d of %0d/%0d", got_stream, got_coh, want_stream, want_coh);
+    if (got_stream != want_stream || got_coh != want_coh)
+      fail($sformatf("nak word for %0d after the up flag dropped: cold start dropped %0d stream and %0d coherence messages, flits %0d to %0d hold %0d and %0d",
+                     acked, got_stream, got_coh, acked, last, want_stream, want_coh));
+
+    // warm, the link-up names the nak'd sequence
+    down_then_nak(down);
+    replays = replays_seen;
+    acked = model_oldest + 8'd6;
+    nak_word(acked);
+    tick(40);
+    if (replays_seen != replays || resent_after(down) != "")
+      fail($sformatf("nak word with the up flag clear restarted: %0d pulses, resent %s", replays_seen - replays,
+                     resent_after(down)));
+    peer_expected_seq_i = acked;
+    sent = cycle;
+    link_up();
+    wait_replay_of(model_next - 8'd1, 400);
+    tick(8);
+    nak_word(acked);
+    tick(int'(rtt_i));
+    if (!resent_in_order(sent, acked, model_next - 8'd1) || count_resent(sent, acked) != 1)
+      fail($sformatf("warm link-up at %0d after a nak word while down resent %s", acked, resent_after(sent)));
+    if (replays_seen != replays + 1)
+      fail($sformatf("%0d replay pulses for a link-up after a nak word while down", replays_seen - replays));
+    ack_all();
+    figures = $sformatf("dropped %s, resent at the warm link-up %0d", counts, count_resent(sent, acked));
+  endtask
+
+  // times a sequence was taken for resending after a cycle
+  function automatic int unsigned count_resent(input longint unsigned from, input logic [SeqW-1:0] seq);
+    int unsigned count;
+    count = 0;
+    foreach (replay_take_at[i]) if (replay_take_at[i] > from && replay_take_seq[i] == seq) count++;
+    return count;
+  endfunction
+
   // TEST CONTROL
   initial begin
     int unsigned seed;
@@ -1129,6 +1216,7 @@ module ag_replay_tb;
       "random":    test_random();
       "timeout_header": test_timeout_header();
       "back_to_back": test_back_to_back();
+      "nak_after_down": test_nak_after_down();
       default:     fail($sformatf("no test named %s", test_name));
     endcase
     tick(20);
