@@ -126,8 +126,9 @@ module ag_replay
 
   // IN STAGE
   // The peer's expected sequence from its link-up message acts as an ack and a restart when the up flag rises.
-  // Headers of good flits count as acks even after the own up flag has dropped, because the peer's training
-  // message can overtake its last flits on the lanes. Only a header taken with the up flag set can restart.
+  // Headers of good flits and nak words count as acks even after the own up flag has dropped, because the
+  // peer's training message can overtake its last flits on the lanes. Only a header or nak word taken with the
+  // up flag set can restart.
   assign link_event = up_flag_i && !up_flag_q;
 
   // A header that loses K to another event stays registered until K takes it, unless a newer header with
@@ -149,7 +150,7 @@ module ag_replay
       up_flag_q     <= up_flag_i;
       ev_link_q     <= link_event && !cold_start_i;
       ev_link_seq_q <= peer_expected_seq_i;
-      ev_nak_q      <= rx_nak_valid_i && up_flag_i && !cold_start_i;
+      ev_nak_q      <= rx_nak_valid_i && !cold_start_i;
       ev_nak_seq_q  <= rx_nak_seq_i;
       if (hdr_new || !hdr_held) begin
         ev_hdr_q     <= hdr_new && !cold_start_i;
@@ -177,7 +178,7 @@ module ag_replay
       k_restart_req = 1'b1;
     end else if (ev_nak_q) begin
       k_seq         = ev_nak_seq_q;
-      k_restart_req = 1'b1;
+      k_restart_req = up_flag_q;
       k_guarded     = 1'b1;
     end else if (expire_q) begin
       k_seq         = oldest_q;
@@ -436,6 +437,7 @@ module ag_replay
   `AG_ASSERT(ReplayTakeStaged, replay_take_i |-> staged_q && replaying)
   `AG_ASSERT(OneTake, !(replay_take_i && tx_new_take_i))
   `AG_ASSERT(NoTakeAtCold, cold_start_i |-> !tx_new_take_i && !replay_take_i)
+  `AG_ASSERT(NakWordDownOnlyAcks, ev_nak_q && !up_flag_q |-> !restart)
   `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqW'(fetch_seq - oldest_q) < span)
   `AG_ASSERT(TakeAfterFourReads, replay_take_i |-> fetch_ptr_q >= 3'd4)
   `AG_ASSERT(RamOnePort, !(store_valid_i && issue))
@@ -453,6 +455,7 @@ module ag_replay
   `AG_COVER(StaleAck, k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) < SeqW'(Window)))
   `AG_COVER(AckOutsideWindow,
             k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) >= SeqW'(Window)))
+  `AG_COVER(NakWordAckWhileDown, ev_nak_q && !up_flag_q && retire)
   `AG_COVER(HeaderHeld, hdr_held)
   `AG_COVER(HeldHeaderReplaced, hdr_held && hdr_new)
   `AG_COVER(HeaderHeldAtTimeout, ev_hdr_q && expire_q && !ev_link_q && !ev_nak_q)
