@@ -936,8 +936,8 @@ next flit to send moves the replay on to the ack. These events restart transmiss
 * A nak word or a header nak, unless it names the sequence of the last restart and arrives within two flit
   round trips (2 x ``RTT.rtt`` cycles in which the link was up) of that restart. Such a repeated nak only
   acknowledges. Only cycles in the up state count because the resend of a restart taken at a link-up cannot
-  start before it, while the peer names that sequence in its headers until the first resent flit arrives. A header that
-  arrives while the die's own up flag is clear also only acknowledges.
+  start before it, while the peer names that sequence in its headers until the first resent flit arrives. A header
+  or nak word that arrives while the die's own up flag is clear also only acknowledges.
 * The replay timeout. When flits are unacked and ``O`` has not moved for ``REPLAY_TIMEOUT.timeout`` cycles in
   which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
   change of ``O`` and at every restart.

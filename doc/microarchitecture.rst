@@ -615,7 +615,11 @@ The guard timer is loaded with 2 x ``RTT.rtt`` at a restart and counts down only
 The ack fields of a header are used on ``rx_ack_valid_i``, so a die that has already dropped its up flag
 still takes the acks in the peer's last flits. At a peer reset the peer's first training message on the
 sideband can overtake those flits, and the acks must count until the cold link-up. A header nak restarts only
-with ``rx_hdr_valid_i``.
+with ``rx_hdr_valid_i``. Nak words are registered whatever the own up flag, because a nak word also
+acknowledges every flit before its sequence. One that arrived with the up flag clear only moves O (and
+``send_q`` if it passes it). It never restarts, so no resend starts before the link is up, and the restart at
+the next warm link-up is the only one. A peer that sends a nak word and resets before its next header thus
+leaves the survivor dropping only the flits it had not received.
 
 Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
 in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with
@@ -683,7 +687,8 @@ the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, cho
 
 Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
-flit after all four of its reads, one event applied per cycle, nak requests only while naking and cancels only
+flit after all four of its reads, one event applied per cycle, no restart from a nak word that arrived with
+the own up flag clear, nak requests only while naking and cancels only
 after a request, E never moved but by an accepted flit or a cold start.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000

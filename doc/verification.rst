@@ -897,9 +897,10 @@ Replay bench
 ~~~~~~~~~~~~
 
 ``dv/unit/replay/ag_replay_tb.sv`` drives one ``ag_replay`` through a stand-in of the send path, which
-chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The two tests
-below cover a header taken at a replay timeout and resent flits at x16. The first one also reads two
-K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to show that the header met the expiry.
+chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The tests
+below cover a header taken at a replay timeout, resent flits at x16 and a nak word taken after the up flag
+dropped. The first one also reads two K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to
+show that the header met the expiry.
 
 .. list-table::
    :header-rows: 1
@@ -918,6 +919,12 @@ K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to show that 
      - 214
      - 24 flits resent after a nak word with a flit chosen every 4, 8 and 16 cycles. Every resent flit must
        be taken at the next choice after the one before
+   * - ``replay_nak_after_down``
+     - 215
+     - 14 flits sent and three acked, then the up flag drops and a nak word for sequence 9 arrives, followed
+       by a stale one for 5. No replay may start, and a cold start must count exactly the messages of flits 9
+       to 13. A second run takes a warm link-up naming sequence 9 and repeats the nak word within two round
+       trips. Flits 9 to 13 must be resent once, in order, with one replay pulse
 
 Running
 ~~~~~~~
