@@ -513,7 +513,8 @@ falling clock edge, so both values belong to one cycle. It checks in every cycle
   retrains, until a die is reset.
 * Launch stamps. In the time tests, the stamp of every ping, echo, sync and acknowledge flit must equal the
   sending die's counter in the cycle in which the flit's first word is on ``lane_tx_o``. The checker also
-  records where the last flit-mode marker fell: right before the first word, or one flit time earlier.
+  records where the last flit-mode marker fell (right before the first word, or one flit time earlier), per
+  die and per width, and the spacing of flit-mode markers within a flit-mode session.
 * Acceptance. On a die in deterministic mode, ``s_axis_tready_o`` must stay low from the time the die's own
   lanes stop carrying flits until the slave's acknowledge has launched, and on the master from the launch of
   a sync until that acknowledge. A die whose peer has already left may still accept while it is up.
@@ -562,13 +563,15 @@ first word.
      - retry distance, unsynced cycles, beats on time
    * - ``time_marker``
      - 414
-     - R5: ``AM_INTERVAL`` of 1, one flit time plus 1, two flit times plus 1 or random up to three flit
-       times, at x16 or x8, changed while the lanes are off in six register retrains, with four
-       ``CTRL.sync`` per round and both streams in deterministic mode; at least one ping, echo, sync and
-       acknowledge flit with a marker right before it and one sync and acknowledge with a marker one flit
-       before, every stamp exact, counters equal, every flagged beat of the master on time and none of the
-       slave's early (its beats in flight at the master's retrain may come late)
-     - flits per marker position, intervals used
+     - R5 at x16 and then x8, both streams in deterministic mode, each width in two register retrains of
+       the master (``AM_INTERVAL`` changed while the lanes are off). First ``AM_INTERVAL`` 1 on both dies,
+       so every flit, and with it every ping, echo, sync and acknowledge, has a marker right before it. Then
+       k flit times on each die (k = 2 on the master and 3 on the slave at x16, the other way round at x8)
+       and a sync sweep on a quiet link (below). At each width at least one ping, echo, sync and acknowledge
+       with a marker right before it and one sync and acknowledge with a marker one flit before, every stamp
+       exact, counters equal, every flagged beat of the master on time and none of the slave's early (its
+       beats in flight at the master's retrain may come late)
+     - requests of each sweep, flits per marker position and width, intervals used
    * - ``time_die_reset``
      - 415
      - R6: the slave and then the master reset with both streams in deterministic mode; acceptance closed
@@ -588,9 +591,22 @@ first word.
        the slave sends nothing and leaves it synced
      - longest time from the write to synced again
 
-Flit-mode markers go out only before the first word of a flit, so a marker cannot fall inside a control
-flit. The R5 test places it right before the flit and one flit before it, both inside the span between
-stamping and launch.
+The R5 placements are made by construction. An ``AM_INTERVAL`` of k flit times W gives exactly one marker
+every k flits (a period of kW + 1 cycles), whether the cycles since a marker are counted with the marker word
+or without it, and the checker measures every spacing on the wire during the sweep. The sweep writes
+``CTRL.sync`` on the master at a fixed spacing that is one more than a multiple of both periods (469 cycles at
+x16 with periods 9 and 13, 426 at x8 with 25 and 17). On a quiet link the time from the write to the sync,
+and from the sync to the acknowledge, is taken to be fixed, so each request falls one cycle later in the
+marker cycle of either die than the one before. The two periods are coprime, so every pairing of the two
+phases, and with it every flit slot of the sync and of the acknowledge, comes within their product of
+requests (117 at x16, 425 at x8). The sweep stops once all four placements are seen and fails at the bound.
+Pings and echoes go out at times set by the training handshake over the sideband, which the test cannot
+place to a cycle, so they are claimed only with a marker right before them.
+
+A marker inside a control flit cannot be placed. The specification (Lanes) sends flit-mode markers only
+immediately before the first word of a flit, and the wire monitor fails any marker that falls after a word
+of a flit. The test therefore places the marker right before the flit and one flit before it, both between
+the stamping of the flit and its launch.
 
 Limits
 ~~~~~~

@@ -14,6 +14,7 @@ module ag_tb_time
   localparam int unsigned StepWindow = 400;   // a step follows the sync launch that caused it by at most this
   localparam int unsigned NumOps = 8;
   localparam int unsigned ResetQuiet = 4;     // cycles after rst_ni rises before the count is checked
+  localparam int unsigned NumWidths = 3;      // x16, x8, x4
 
   // CONFIGURATION
   int master_die;                             // die set as time master by the test, -1 for none
@@ -32,6 +33,11 @@ module ag_tb_time
   int unsigned ctrl_seen[NumDies][NumOps];    // control flits per sending die and operation
   int unsigned marker_ahead[NumDies][NumOps]; // with a flit-mode marker right before the first word
   int unsigned marker_flit[NumDies][NumOps];  // with the marker one flit earlier
+  int unsigned ahead_at[NumWidths][NumOps];   // marker right before, per width of the link
+  int unsigned flit_at[NumWidths][NumOps];    // marker one flit before, per width of the link
+  int unsigned gap_count[NumDies];            // flit-mode marker spacings seen since the last clear
+  int unsigned gap_min[NumDies];
+  int unsigned gap_max[NumDies];
   int unsigned stamps_checked;
   int unsigned gate_cycles[NumDies];          // cycles in which acceptance had to stay closed
   int unsigned gate_errors;
@@ -51,6 +57,10 @@ module ag_tb_time
   longint unsigned gate_pending[NumDies][$];  // cycles of ready high while acceptance had to be closed
   bit link_gap[NumDies];                      // the die left flit mode and the sync after it is not acknowledged
   bit master_gap;                             // the master launched a sync whose acknowledge is not yet seen
+  int unsigned mon_markers[NumDies];
+  int unsigned marker_session[NumDies];
+  longint unsigned marker_at[NumDies];
+  bit marker_seen[NumDies];
 
   initial begin
     master_die = -1;
@@ -78,12 +88,22 @@ module ag_tb_time
       last_ack_at[d] = 0;
       last_sync_tag[d] = '0;
       last_ack_tag[d] = '0;
+      mon_markers[d] = 0;
+      marker_session[d] = 0;
+      marker_at[d] = 0;
+      marker_seen[d] = 0;
       for (int o = 0; o < NumOps; o++) begin
         ctrl_seen[d][o] = 0;
         marker_ahead[d][o] = 0;
         marker_flit[d][o] = 0;
       end
     end
+    for (int w = 0; w < NumWidths; w++)
+      for (int o = 0; o < NumOps; o++) begin
+        ahead_at[w][o] = 0;
+        flit_at[w][o] = 0;
+      end
+    gaps_clear();
   end
 
   function automatic void time_error(input string msg);
@@ -102,6 +122,18 @@ module ag_tb_time
 
   function automatic void disarm();
     armed = 0;
+  endfunction
+
+  function automatic void gaps_clear();
+    for (int d = 0; d < NumDies; d++) begin
+      gap_count[d] = 0;
+      gap_min[d] = '1;
+      gap_max[d] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned width_index(input int unsigned width);
+    return (width == 16) ? 0 : ((width == 8) ? 1 : 2);
   endfunction
 
   function automatic longint offset_now();
@@ -129,8 +161,14 @@ module ag_tb_time
     // marker position, counted back from the first word
     flit_time = 64 / width;
     gap = longint'(since_marker) - longint'(mon_now - start);
-    if (gap == 1) marker_ahead[die][op[2:0]]++;
-    if (gap == longint'(flit_time) + 1) marker_flit[die][op[2:0]]++;
+    if (gap == 1) begin
+      marker_ahead[die][op[2:0]]++;
+      ahead_at[width_index(width)][op[2:0]]++;
+    end
+    if (gap == longint'(flit_time) + 1) begin
+      marker_flit[die][op[2:0]]++;
+      flit_at[width_index(width)][op[2:0]]++;
+    end
 
     // launch stamp against the sender's counter in the cycle of the first word
     if (stamp_check && mon_now - start < longint'(HistDepth) - 8) begin
@@ -268,6 +306,24 @@ module ag_tb_time
     if (tready_i[die] && !(model.in_open[die] && model.in_pkt_droppable[die])) gate_pending[die].push_back(now);
   endfunction
 
+  // MARKER SPACING
+  // Spacing of flit-mode markers within one flit-mode session, first word to first word
+  function automatic void marker_spacing(input int unsigned die, input int unsigned markers,
+                                         input int unsigned session, input longint unsigned mon_now);
+    longint unsigned gap;
+    if (markers == mon_markers[die]) return;
+    mon_markers[die] = markers;
+    if (marker_seen[die] && session == marker_session[die]) begin
+      gap = mon_now - marker_at[die];
+      gap_count[die]++;
+      if (gap < longint'(gap_min[die])) gap_min[die] = int'(gap);
+      if (gap > longint'(gap_max[die])) gap_max[die] = int'(gap);
+    end
+    marker_seen[die] = 1;
+    marker_session[die] = session;
+    marker_at[die] = mon_now;
+  endfunction
+
   // SAMPLING
   int unsigned mon_ctrl[NumDies];
   initial for (int d = 0; d < NumDies; d++) mon_ctrl[d] = 0;
@@ -293,6 +349,8 @@ module ag_tb_time
       control_flit(1, ag_tb_top.u_mon_ba.flit, ag_tb_top.u_mon_ba.flit_start, ag_tb_top.u_mon_ba.since_marker,
                    ag_tb_top.u_mon_ba.now, ag_tb_top.u_mon_ba.width);
     end
+    marker_spacing(0, ag_tb_top.u_mon_ab.flit_markers, ag_tb_top.u_mon_ab.sessions, ag_tb_top.u_mon_ab.now);
+    marker_spacing(1, ag_tb_top.u_mon_ba.flit_markers, ag_tb_top.u_mon_ba.sessions, ag_tb_top.u_mon_ba.now);
     if (!rst_ni[0] || ag_tb_top.u_mon_ab.off_flit > 8) link_gap[0] = 1;
     if (!rst_ni[1] || ag_tb_top.u_mon_ba.off_flit > 8) link_gap[1] = 1;
     if (link_gap[0] || link_gap[1]) master_gap = 0;

@@ -87,8 +87,8 @@ TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-# det_x4 shows one B>A beat 10 cycles late near the end of its run, and time_marker does not reach a sync
-# or acknowledge flit with a marker one flit ahead on its seed
+# det_x4 shows one B>A beat 10 cycles late near the end of its run, and time_marker stops on the slave's
+# FlaggedNeverQueued assertion shortly after the master's register retrain
 TB_KNOWN_FAIL := det_x4:403 time_marker:414
 # axi_link_down sees two normal completions after link_en is cleared on this seed, one more than it allows
 TB_KNOWN_FAIL += axi_link_down:163

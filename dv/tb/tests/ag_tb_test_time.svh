@@ -377,61 +377,184 @@ task automatic test_time_sync_crc();
                       u_time.summary(), u_det_ab.summary(), u_det_ba.summary(), time_phy_figures());
 endtask
 
-// R5. Marker intervals of one to three flit times put flit-mode markers right before, and one flit before,
-// ping, echo, sync and acknowledge flits. Every launch stamp must name the cycle of the flit's first word,
-// the counters must stay equal and every flagged beat must be on time.
-task automatic test_time_marker(input int unsigned rounds);
+// R5 MARKER PLACEMENT
+// An AM_INTERVAL of k flit times gives exactly one flit-mode marker per k flits, whether the cycles since the
+// marker are counted with the marker word or without it, so the marker period is k flit times plus one.
+// With k = 1 every flit, and so every ping, echo, sync and acknowledge, has a marker right before it.
+localparam int unsigned SweepExchange = 400;  // least spacing of the swept sync requests
+
+function automatic string marker_width_figures(input int unsigned width_at);
+  return $sformatf("ahead ping=%0d echo=%0d sync=%0d ack=%0d one_flit sync=%0d ack=%0d",
+                   u_time.ahead_at[width_at][OpPing], u_time.ahead_at[width_at][OpEcho],
+                   u_time.ahead_at[width_at][OpSync], u_time.ahead_at[width_at][OpAck],
+                   u_time.flit_at[width_at][OpSync], u_time.flit_at[width_at][OpAck]);
+endfunction
+
+// CTRL.sync on the master under traffic, each followed by synced on both dies
+task automatic time_marker_syncs(input int unsigned master, input int unsigned syncs);
+  for (int s = 0; s < syncs; s++) begin
+    reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
+    repeat (300 + $urandom % 200) @(posedge clk);
+    wait_both_synced(20000);
+  end
+endtask
+
+// A register retrain on the master drains its stream, and the intervals change while the lanes are off
+task automatic time_marker_retrain(input int unsigned master, input width_e max_width, input int unsigned am_master,
+                                   input int unsigned am_slave, inout int unsigned n[NumDies]);
+  for (int d = 0; d < NumDies; d++) time_width[d] = max_width;
+
+  // The slave's beats in flight at the retrain may come late. The share window is off until the new width
+  // is known.
+  model.warm_retrain(cycle);
+  u_det_ab.flit_cycles = 0;
+  u_det_ba.flit_cycles = 0;
+  if (master == DieA) u_det_ba.late_ok = 1;
+  else u_det_ab.late_ok = 1;
+  reg_write(1 - master, RegCtrl, time_ctrl(1 - master, 1'b1, 1'b0, 1'b0));
+  reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b1, 1'b0));
+  wait_lanes_off(20000);
+  reg_write(master, RegAmInterval, am_master);
+  reg_write(1 - master, RegAmInterval, am_slave);
+  time_link_up(200000);
+  u_det_ab.late_ok = 0;
+  u_det_ba.late_ok = 0;
+  time_det_on(DieA, 1'b0, n[DieA]);
+  time_det_on(DieB, 1'b0, n[DieB]);
+  det_checkers_on(link_width());
+endtask
+
+// Sync requests go out `spacing` cycles apart, one more than a multiple of both marker periods, so each falls
+// one cycle later in the marker cycle of either die than the one before. The periods are coprime, so their
+// product of requests meets every pairing of the two phases, and with it every flit slot of the sync and of
+// its acknowledge. The link stays quiet meanwhile, which keeps the time from a request to its sync, and on to
+// the acknowledge, fixed.
+task automatic time_marker_sweep(input int unsigned master, input int unsigned period_master,
+                                 input int unsigned period_slave, output int unsigned requests);
+  int unsigned slave;
+  int unsigned product;
+  int unsigned spacing;
+  int unsigned syncs;
+  int unsigned acks;
+  int unsigned sync_ahead;
+  int unsigned sync_flit;
+  int unsigned ack_ahead;
+  int unsigned ack_flit;
+  int unsigned expected;
+  bit all_seen;
+  longint unsigned start;
+  longint unsigned next_at;
+  logic [31:0] value;
+  slave = 1 - master;
+  product = period_master * period_slave;
+  spacing = product * ((SweepExchange + product - 1) / product) + 1;
+  requests = 0;
+
+  // quiet link
+  traffic(0, 0, 100, 100, 0, 0);
+  start = cycle;
+  while (!(sources_idle() && model.outstanding(1) == 0) && cycle - start < 20000) @(posedge clk);
+  if (!(sources_idle() && model.outstanding(1) == 0))
+    tb_error("sync sweep: traffic not delivered 20000 cycles after the sources stopped");
+  repeat (500) @(posedge clk);
+
+  // No status reads on the master's bus, so that every write completes a fixed time after it starts
+  poll_hold[master] = 1;
+  while (apb_busy(master) || poll_reading[master]) @(posedge clk);
+  u_time.gaps_clear();
+  sync_ahead = u_time.marker_ahead[master][OpSync];
+  sync_flit = u_time.marker_flit[master][OpSync];
+  ack_ahead = u_time.marker_ahead[slave][OpAck];
+  ack_flit = u_time.marker_flit[slave][OpAck];
+  all_seen = 0;
+  next_at = cycle + 8;
+  while (requests < product && !all_seen) begin
+    while (cycle < next_at) @(posedge clk);
+    syncs = u_time.ctrl_seen[master][OpSync];
+    acks = u_time.ctrl_seen[slave][OpAck];
+    reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
+    requests++;
+    next_at += longint'(spacing);
+    while (u_time.ctrl_seen[slave][OpAck] == acks && cycle + 120 < next_at) @(posedge clk);
+    repeat (80) @(posedge clk);
+    reg_read(master, RegStatus, value);
+    if (u_time.ctrl_seen[master][OpSync] != syncs + 1 || u_time.ctrl_seen[slave][OpAck] != acks + 1 ||
+        !value[StatusSynced]) begin
+      tb_error($sformatf("sync sweep request %0d: %0d syncs and %0d acknowledges on the wire, master STATUS %08h",
+                         requests, u_time.ctrl_seen[master][OpSync] - syncs, u_time.ctrl_seen[slave][OpAck] - acks,
+                         value));
+      break;
+    end
+    all_seen = u_time.marker_ahead[master][OpSync] != sync_ahead && u_time.marker_flit[master][OpSync] != sync_flit &&
+               u_time.marker_ahead[slave][OpAck] != ack_ahead && u_time.marker_flit[slave][OpAck] != ack_flit;
+  end
+  poll_hold[master] = 0;
+
+  // the marker periods the sweep is built on
+  for (int d = 0; d < NumDies; d++) begin
+    expected = (d == int'(master)) ? period_master : period_slave;
+    if (u_time.gap_count[d] == 0 || u_time.gap_min[d] != expected || u_time.gap_max[d] != expected)
+      tb_error($sformatf("sync sweep: die %s flit-mode markers %0d to %0d cycles apart (%0d spacings), expected %0d",
+                         die_name(d), u_time.gap_min[d], u_time.gap_max[d], u_time.gap_count[d], expected));
+  end
+  if (!all_seen)
+    tb_error($sformatf("sync sweep at x%0d, marker periods %0d and %0d: after %0d requests %0d syncs and %0d acknowledges with a marker right before, %0d and %0d one flit before",
+                       link_width(), period_master, period_slave, requests,
+                       u_time.marker_ahead[master][OpSync] - sync_ahead, u_time.marker_ahead[slave][OpAck] - ack_ahead,
+                       u_time.marker_flit[master][OpSync] - sync_flit, u_time.marker_flit[slave][OpAck] - ack_flit));
+endtask
+
+// R5. Flit-mode markers are placed right before, and one flit before, ping, echo, sync and acknowledge
+// flits at x16 and x8, with `syncs` requested syncs under traffic in each stage besides the sweep. Every
+// launch stamp must name the cycle of the flit's first word, the counters must stay equal and every flagged
+// beat must be on time.
+task automatic test_time_marker(input int unsigned syncs);
   int unsigned master;
   int unsigned n[NumDies];
   int unsigned flit_time;
-  int unsigned am;
-  int unsigned pick;
+  int unsigned flits_master;
+  int unsigned flits_slave;
+  int unsigned requests[2];
   width_e max_width;
-  string intervals;
-  watchdog_limit = 300000 + longint'(rounds) * 60000;
+  string stages;
+  watchdog_limit = 400000 + 117 * 469 + 425 * 426;
   master = $urandom % 2;
-  intervals = "";
+  stages = " x16:1/1";
   time_phy(8 + $urandom % 17, $urandom % 3, 1'b1);
   time_reset(master, WIDTH_X16, 1);
-  intervals = " x16:1";
   time_link_up(200000);
   u_time.arm(0);
   time_det_on(DieA, 1'b0, n[DieA]);
   time_det_on(DieB, 1'b0, n[DieB]);
   det_checkers_on(link_width());
   traffic(1, 1, 60, 100, 30, 0);
-  for (int r = 0; r < rounds; r++) begin
-    repeat (1000) @(posedge clk);
-    for (int s = 0; s < 4; s++) begin
-      reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b0, 1'b1));
-      repeat (300 + $urandom % 200) @(posedge clk);
-      wait_both_synced(20000);
-    end
 
-    // a register retrain drains the stream, and the interval is changed while the lanes are off
-    max_width = ($urandom % 2 == 0) ? WIDTH_X16 : WIDTH_X8;
+  // Stages: x16 and x8, each first with a marker before every flit, then with the sweep. At x16 the master
+  // has a marker every two flits and the slave every three, and at x8 the other way round.
+  for (int stage = 0; stage < 4; stage++) begin
+    max_width = (stage < 2) ? WIDTH_X16 : WIDTH_X8;
     flit_time = 64 / width_lanes(max_width);
-    pick = $urandom % 4;
-    am = (pick == 0) ? 1 : ((pick == 1) ? flit_time + 1 : ((pick == 2) ? 2 * flit_time + 1 : 1 + $urandom % (3 * flit_time)));
-    intervals = {intervals, $sformatf(" x%0d:%0d", width_lanes(max_width), am)};
-    for (int d = 0; d < NumDies; d++) time_width[d] = max_width;
-    // The retrain is delayed on the master only, so the slave's beats in flight may come late. The share
-    // window is off until the new width is known.
-    model.warm_retrain(cycle);
-    u_det_ab.flit_cycles = 0;
-    u_det_ba.flit_cycles = 0;
-    if (master == DieA) u_det_ba.late_ok = 1;
-    else u_det_ab.late_ok = 1;
-    reg_write(1 - master, RegCtrl, time_ctrl(1 - master, 1'b1, 1'b0, 1'b0));
-    reg_write(master, RegCtrl, time_ctrl(master, 1'b1, 1'b1, 1'b0));
-    wait_lanes_off(20000);
-    for (int d = 0; d < NumDies; d++) reg_write(d, RegAmInterval, am);
-    time_link_up(200000);
-    u_det_ab.late_ok = 0;
-    u_det_ba.late_ok = 0;
-    time_det_on(DieA, 1'b0, n[DieA]);
-    time_det_on(DieB, 1'b0, n[DieB]);
-    det_checkers_on(link_width());
+    flits_master = (stage % 2 == 0) ? 1 : ((stage == 1) ? 2 : 3);
+    flits_slave = (stage % 2 == 0) ? 1 : ((stage == 1) ? 3 : 2);
+    if (stage != 0) begin
+      repeat (1000) @(posedge clk);
+      time_marker_retrain(master, max_width, (flits_master == 1) ? 1 : flits_master * flit_time,
+                          (flits_slave == 1) ? 1 : flits_slave * flit_time, n);
+      stages = {stages, $sformatf(" x%0d:%0d/%0d", link_width(), (flits_master == 1) ? 1 : flits_master * flit_time,
+                                  (flits_slave == 1) ? 1 : flits_slave * flit_time)};
+    end
+    if (link_width() != width_lanes(max_width))
+      tb_error($sformatf("stage %0d: link at x%0d, expected x%0d", stage, link_width(), width_lanes(max_width)));
+    repeat (1000) @(posedge clk);
+    if (stage % 2 == 0) begin
+      time_marker_syncs(master, syncs);
+    end else begin
+      time_marker_syncs(master, syncs / 2);
+      time_marker_sweep(master, flits_master * flit_time + 1, flits_slave * flit_time + 1, requests[stage/2]);
+      traffic(1, 1, 60, 100, 30, 0);
+      repeat (1000) @(posedge clk);
+      time_marker_syncs(master, syncs - syncs / 2);
+    end
   end
   repeat (2000) @(posedge clk);
   drain(20000);
@@ -439,15 +562,20 @@ task automatic test_time_marker(input int unsigned rounds);
   if ((master == DieA) ? u_det_ab.late != 0 : u_det_ba.late != 0)
     tb_error($sformatf("%0d flagged beats of the master late, although its register retrains waited for them",
                        (master == DieA) ? u_det_ab.late : u_det_ba.late));
-  for (int op = OpPing; op <= OpAck; op++)
-    if (u_time.marker_ahead[0][op] + u_time.marker_ahead[1][op] == 0)
-      tb_error($sformatf("no %s flit with a marker right before it", u_time.op_name(8'(op))));
-  if (u_time.marker_flit[0][OpSync] + u_time.marker_flit[1][OpSync] == 0 ||
-      u_time.marker_flit[0][OpAck] + u_time.marker_flit[1][OpAck] == 0)
-    tb_error("no sync or no acknowledge flit with a marker one flit before it");
+
+  // placements per width
+  for (int w = 0; w < 2; w++) begin
+    for (int op = OpPing; op <= OpAck; op++)
+      if (u_time.ahead_at[w][op] == 0)
+        tb_error($sformatf("x%0d: no %s flit with a marker right before it", (w == 0) ? 16 : 8,
+                           u_time.op_name(8'(op))));
+    if (u_time.flit_at[w][OpSync] == 0 || u_time.flit_at[w][OpAck] == 0)
+      tb_error($sformatf("x%0d: no sync or no acknowledge flit with a marker one flit before it", (w == 0) ? 16 : 8));
+  end
   time_end(0);
-  figures = $sformatf("master=%s N A=%0d B=%0d intervals=%s %s %s A>B %s B>A %s", die_name(master), n[DieA], n[DieB],
-                      intervals, marker_figures(), u_time.summary(), u_det_ab.summary(), u_det_ba.summary());
+  figures = $sformatf("master=%s N A=%0d B=%0d intervals=%s sweep_requests x16=%0d x8=%0d x16 %s x8 %s %s A>B %s B>A %s",
+                      die_name(master), n[DieA], n[DieB], stages, requests[0], requests[1], marker_width_figures(0),
+                      marker_width_figures(1), u_time.summary(), u_det_ab.summary(), u_det_ba.summary());
 endtask
 
 // R6. The slave and then the master are reset while both streams run in deterministic mode. After each
