@@ -563,14 +563,15 @@ first word.
      - retry distance, unsynced cycles, beats on time
    * - ``time_marker``
      - 414
-     - R5 at x16 and then x8, both streams in deterministic mode, each width in two register retrains of
-       the master (``AM_INTERVAL`` changed while the lanes are off). First ``AM_INTERVAL`` 1 on both dies,
-       so every flit, and with it every ping, echo, sync and acknowledge, has a marker right before it. Then
-       k flit times on each die (k = 2 on the master and 3 on the slave at x16, the other way round at x8)
-       and a sync sweep on a quiet link (below). At each width at least one ping, echo, sync and acknowledge
-       with a marker right before it and one sync and acknowledge with a marker one flit before, every stamp
-       exact, counters equal, every flagged beat of the master on time and none of the slave's early (its
-       beats in flight at the master's retrain may come late)
+     - R5 at x16 and then x8 with both streams in deterministic mode, in four trainings (the first from
+       reset, the others register retrains of the master with ``AM_INTERVAL`` changed while the lanes are
+       off). At each width first ``AM_INTERVAL`` 1 on both dies, so every flit, and with it every ping, echo,
+       sync and acknowledge, has a marker right before it. Then k flit times on each die (k = 2 on the
+       master and 3 on the slave at x16, the other way round at x8) and a sync sweep on a quiet link
+       (below). Six ``CTRL.sync`` under traffic per training. At each width at least one ping, echo, sync
+       and acknowledge with a marker right before it and one sync and acknowledge with a marker one flit
+       before, every stamp exact, counters equal, every flagged beat of the master on time and none of the
+       slave's early (its beats in flight at the master's retrain may come late)
      - requests of each sweep, flits per marker position and width, intervals used
    * - ``time_die_reset``
      - 415
