@@ -63,7 +63,8 @@ The lane unit is split by job:
 
 Every configuration input (mode, width, maps, reversal, marker interval, pattern limits) is registered once in
 ``ag_lane``. The maps become one-hot selects in that register stage, so the 18-way lane multiplexers on both
-sides are AND-OR trees with static selects.
+sides are AND-OR trees with static selects. Only the receive drain (see Receive) also decodes ``mode_i``
+before its register, which puts a few gates between the mode register of ``ag_train`` and the receive outputs.
 
 Transmit
 ~~~~~~~~
@@ -180,6 +181,21 @@ holds until the mode leaves align and flit. Marker errors are counted only after
 data and nak cycles and fires after ``max(2 x am_interval_i, 64)`` of them. The floor of 64 keeps short
 intervals at x4, where a flit with its marker takes 17 cycles, from raising false errors.
 
+The receive side has its own mode register. It follows ``mode_i`` except when the mode drops from flit to off,
+where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignment, deskew, framing and receive
+lane maps are kept meanwhile, so the peer's last flits still on the wire come out as beats and their headers
+reach ``ag_replay``. A peer that resets can get its first train request to us over a short sideband before its
+last flits have crossed a long wire, and without the drain their acks were lost. The one-way delay measured in
+the top-level tests is the wire delay plus 9 cycles with up to 96 UI of skew, so the last beat of a flit whose
+last word left the peer before it stopped arrives within about 55 cycles at the 40-cycle wire limit, inside the
+64 cycles at every width.
+
+``rx_flit_mode_o`` falls a few cycles after the drain ends, and ``ag_train`` waits for that before it leaves
+request, so the receive lanes never change to pattern in the middle of a drain. ``rx_locked_o`` is held low
+during the drain, so ``STATUS.locked`` still falls when the flit states end. Any other mode that does arrive
+during a drain ends it. The receive side then passes through off for one cycle, so the alignment restarts, and
+its outputs are held low for eight cycles while the old words leave the pipeline.
+
 The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
 is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
 The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
@@ -191,12 +207,13 @@ Storage and checks
 The deskew holds 18 x 8 words of 32 bits in flops. The unit has 18 transmit scramblers, 18 pattern checkers
 and 16 descramblers.
 
-Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly
-``LaneTxLat`` cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker
-together, no gap in the flit word stream, a data word with the flit start after every flit-mode marker, no
-deskew overflow or underflow, the first released word is the start marker, one-to-one lane maps, offset held
-once locked, the newest bits of an aligned word three cycles after they entered, one word class per cycle
-after the vote, and known values on ready, lock and lane outputs.
+Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly ``LaneTxLat``
+cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker together, no gap
+in the flit word stream, a data word with the flit start after every flit-mode marker, no deskew overflow or
+underflow, the first released word is the start marker, a receive mode that differs from the transmit mode only
+in a drain or on its way out of one, one-to-one lane maps, offset held once locked, the newest bits of an
+aligned word three cycles after they entered, one word class per cycle after the vote, and known values on
+ready, lock and lane outputs.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
 register-to-register path is 29 two-input gates in ``ag_lane_tx`` (marker interval compare), 27 in
@@ -233,6 +250,9 @@ Each state sends one burst of messages. A 5-bit burst index walks the messages o
 which the sideband takes a message, and a 9-bit counter restarts the burst 256 cycles after it ended. The
 burst also restarts on entry to a state and when the own result or the own lock appears. A retrain started by
 this die is remembered with the old attempt and echo and sent once at the head of the request burst.
+
+Request moves to pattern only with ``rx_flit_mode_i`` low. After the flit states this holds request until the
+receive drain of ``ag_lane`` is over, and at a first training the input is already low.
 
 .. list-table:: Training pipelines
    :header-rows: 1
@@ -599,16 +619,25 @@ with ``rx_hdr_valid_i``.
 
 Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
 in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with
-another event is dropped, which is safe because every header repeats the cumulative ack. K classifies the
+another event stays in its IN register and is applied in the next cycle, unless a newer header replaces it.
+It can carry the last ack before a peer reset, so dropping it would make the survivor count a flit that the
+peer had received as dropped. K classifies the
 sequence against O and N as the specification sets out, moves O, and on a restart sets ``send_q``,
 invalidates the staged flit and stops the fetch in progress. ``send_q`` has one writer with this priority: a
 restart, then an ack beyond ``send_q``, then the increment of a take.
 
-The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N,
-nothing is staged and no store is running. A store takes the port whenever it comes and the fetch resumes
-after it. A flit is staged four reads and one cycle after the fetch starts, and the fetch of the next one
-starts in the cycle after a take. The send path chooses every flit time, so at x16 resent flits leave at
-every second choice and at x8 and x4 at every choice.
+The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N
+and no store is running. It then reads beats 0 and 1 of flit ``send_q + 1``, if that flit is also to be
+resent, into two early registers and waits for the take. At the take the early beats move to the staging
+register, and beats 2 and 3 are read in the next two cycles, so the next flit is staged four cycles after
+the take. This is one flit time at x16, and resent flits leave at every choice at all three widths. A beat
+of the next flit that arrives in the cycle of the take is written straight into the staging register. A
+store takes the port whenever it comes and the fetch resumes after it. The first flit after a restart is
+staged four reads and one cycle after the fetch starts.
+
+We kept the one-port ``ag_ram_1p`` of 128 x 512. A second port would not help, because the four reads
+alone fill a flit time at x16, and a 1,024-bit read would need a 64-word macro, which the wrapper does not
+map. The early registers add 1,024 flops without reset.
 
 A cold start copies O and N into the drop walk and clears the state. The walk then gives the counts of one
 unacked flit per cycle on ``drop_stream_o`` and ``drop_coh_o``. ``tx_new_ok_o`` stays low until it ends, so no
@@ -640,7 +669,7 @@ Latencies
    * - ``rx_nak_valid_i`` (restart, no store running) to ``replay_valid_o``
      - 7
    * - ``replay_take_i`` to the next ``replay_valid_o`` (no store running)
-     - 6
+     - 4
    * - ``tx_new_take_i`` to ``tx_next_seq_o`` incremented
      - 1
    * - replay timer expiry to restart applied
@@ -654,8 +683,8 @@ the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, cho
 
 Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
-flit, one event applied per cycle, nak requests only while naking and cancels only after a request, E never
-moved but by an accepted flit or a cold start.
+flit after all four of its reads, one event applied per cycle, nak requests only while naking and cancels only
+after a request, E never moved but by an accepted flit or a cold start.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000
 two-input cells and 11,900 flops) the longest path was the 64-bit stamp addition at the flit choice, mapped as
@@ -881,15 +910,21 @@ the split stores and 132 head credits, a one-slot class alone at the 40-cycle wi
 We size the defaults on these figures:
 
 * A one-slot class alone at x16 needs about L head credits. Reserved 4 plus a head cap of 140 gives 144, which
-  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 132 data
-  credits.
+  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 112 data
+  credits (reserved 4 plus a data cap of 108).
 * The three coherence classes at x4 need about 0.94 x 186, so 175 head credits, out of up to 232 (the head pool
   and their reservations).
-* A stalled class holds at most 144 head and 132 data entries, which leaves 80 head and 104 data entries of the
-  pools. A single running class can then hold 83 head and 107 data entries (one less for a request class,
-  because of the bubble), and several running classes hold more. A class that ran at rate r before the stall
-  needs r L / 2 entries to keep half of it. That is at most 72 for a class alone, because r L never exceeded its
-  144 credits, and about 87 for the coherence classes together at x4.
+* A stalled one-slot class holds at most 144 head entries, which leaves 80 of the head pool. A stalled class
+  whose messages always carry data (W, R, stream) holds at most 112 data entries and as many heads, which
+  leaves 124 data and 112 head entries of the pools. A single running class can then hold at least 83 head
+  and 107 data entries (one less for a request class, because of the bubble), and several running classes
+  hold more. A class that ran at rate r before the stall needs r L / 2 entries to keep half of it. That is at
+  most 72 for a class alone, because r L never exceeded its 144 credits, and about 87 for the coherence
+  classes together at x4.
+* A stalled W also holds the AW messages of the bursts it blocks, 18 heads in ``axi_w_stall``. With a data
+  cap of 128 the two left 0 to 3 entries of the head pool while the R, stream and coherence classes ran, fewer
+  than the two a request class needs, so the responses took the last entries and the coherence snoops fell
+  to 40% of their rate. The cap of 108 leaves about 20 more entries in the pool.
 
 Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
 reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after
@@ -1180,15 +1215,16 @@ while not taken, a right CRC on every sent message, training ahead of the mailbo
 message, and no mailbox send while busy.
 
 A write of ``DET_N`` or ``STREAM_SHARE`` is checked on the written field after the byte strobes are merged in,
-so bits above the field play no part. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in
-``det_cfg_o`` for one cycle, in the same cycle as the new value, with ``n_drop`` holding the old value minus
-the new. The compare against ``trained_min_i`` uses the value of the write cycle. ``ERR_STATUS.det_min`` is
+so bits above the field play no part. The compare against ``trained_min_i`` uses the value of the write cycle.
+Besides the settings in force (``det_cfg_o``), the unit drives ``det_next_o``, the mode, N and share that the
+write of the current cycle leaves. An accepted ``DET_N`` write that lowers N raises ``n_lower`` in the access
+cycle, with ``n_drop`` holding the old value minus the new. ``ERR_STATUS.det_min`` is
 set by a compare of ``trained_min_i`` with ``DET_N`` in two cases: four cycles after the rise of ``STATUS.up``,
 by which time the bound has been registered, and in any cycle in which ``trained_min_i`` changes.
 ``CTRL.sync`` becomes a one-cycle ``sync_req`` one cycle after the write, and ``det_late_i`` counts in
-``CNT_LATE``. ``det_write_o`` is high in the access cycle of a write to ``CTRL``, ``DET_N`` or
-``STREAM_SHARE``. It is decoded from the APB inputs without a register, because it closes stream acceptance in
-the next cycle.
+``CNT_LATE``. ``det_next_o`` is decoded from the APB inputs without a register, because the stream ready and
+``STATUS.det_open`` of the next cycle are set from it. The path runs from ``pwdata_i`` through the strobe merge
+and a 7-bit compare into the ready flop of ``ag_stream``.
 
 ag_time
 -------
@@ -1287,15 +1323,19 @@ Acceptance
 
 ``det_open_q`` holds the acceptance state of the current cycle and drives ``STATUS.det_open``. Its next value
 leaves as ``det_open_next_o`` for the stream sender, whose ready is a register, so that both change in the
-same cycle. The next value is low when any of these holds in the current cycle:
+same cycle. Mode and N are taken from ``det_next_i``, the settings that a register write in the current cycle
+leaves, so a write that changes nothing, raises N or touches another field of ``CTRL`` leaves acceptance as it
+was. The next value is low when any of these holds in the current cycle:
 
-* ``det_mode`` is 0, ``synced`` is 0, or ``DET_N`` is below ``trained_min_i``. Up must also have been high in
-  the cycle before, because the trained minimum of a new link-up is loaded one cycle after the rise of up, and a
-  slave can be synced in the link-up state already.
-* ``det_write_i`` from ``ag_regs``, the APB access cycle of a write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE``.
-  The cycle after such a write, in which the new setting shows first, is therefore always closed.
-* ``n_lower`` with ``n_drop`` above 1, or the timer it loads with ``n_drop - 2`` still running. With the cycle
-  closed by the write, acceptance is closed for ``n_drop`` cycles in all.
+* The next ``det_mode`` is 0, the next ``synced`` is 0, or the next ``DET_N`` is below ``trained_min_i``. Up
+  must also have been high in the cycle before, because the trained minimum of a new link-up is loaded one
+  cycle after the rise of up, and a slave can be synced in the link-up state already. The next ``synced``
+  comes from ``ag_time_sync`` before its flags are registered, so acceptance opens in the cycle in which
+  ``STATUS.synced`` rises and is closed in the cycle after the launch of a sync requested by ``CTRL.sync``, in
+  which the flag falls.
+* ``n_lower`` of ``det_next_i``, a write in this cycle that lowers N, or the timer it loads with ``n_drop - 1``
+  still running. Acceptance is then closed for exactly ``n_drop`` cycles from the one that uses the new N. A
+  second lowering inside the closure keeps the later end.
 * A register retrain in deterministic mode. The request starts a 7-bit timer loaded with N, and
   ``retrain_req_o`` goes to ``ag_train`` when it has run N cycles. Acceptance then stays closed until up falls,
   so no beat is accepted while the retrain gets under way. Outside deterministic mode the request passes
@@ -1311,10 +1351,10 @@ stream port accepted nothing.
 Assertions: a counter that counts by one or steps by exactly the offset, a step carry of 0 or 1, no step while
 one is applied and a held offset, one control message in flight and launches only for it, a stable waiting
 message, acceptance closed while a control message waits or flies and during a retrain wait, acceptance only
-when synced and in deterministic mode and not below the trained minimum, closed after a setting write and
-after a lowering write of more than one, single-cycle retrain requests, training's message ahead of a sync,
-one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while not taken, synced
-flags that clear after a link drop and the sync spacing.
+when synced and in deterministic mode and not below the trained minimum, an open cycle that uses the N decided
+for it, closed for ``n_drop`` cycles after a lowering write, single-cycle retrain requests, training's message
+ahead of a sync, one role at a time in ``ag_time_sync``, an acknowledge only after a step, a held sync while
+not taken, synced flags that clear after a link drop and the sync spacing.
 
 Deterministic bounds
 ~~~~~~~~~~~~~~~~~~~~
@@ -1325,12 +1365,11 @@ next in the cycle after, and it leaves with that flit. ``ag_det_bound`` turns th
 every rise of ``STATUS.up``: the transmit drain bound, which ``ag_time`` waits out before a control flit, and
 ``TRAINED_MIN``. Both are registered and zero until the first link-up.
 
-In deterministic mode ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle t, the reliable-mode rule
-holds and besides:
+Whether the die is in deterministic mode in cycle t + 1 is known in cycle t from ``det_mode_next_i``, the mode
+after a register write of cycle t. When it is, ``s_axis_tready_o`` is set for cycle t + 1 only when, in cycle
+t, the reliable-mode rule holds and besides:
 
-- ``det_open_i`` is high, which is ``det_open_next`` of ``ag_time``, the acceptance state of cycle t + 1, and
-  no write to ``CTRL``, ``DET_N`` or ``STREAM_SHARE`` completes (``det_write_i``), so a beat is never accepted
-  under settings older than its own cycle,
+- ``det_open_i`` is high, which is ``det_open_next`` of ``ag_time``, the acceptance state of cycle t + 1,
 - nothing older than the beat accepted in t is left in the queue, and no unflagged stream message is in the
   arbiter's stage, in the packer or leaving the queue in t,
 - the stream bank holds a credit for that beat and one more,
@@ -1340,10 +1379,18 @@ The send path keeps the number of cycles to its next flit choice. At a choice it
 more when a marker goes ahead of the flit just chosen, and it counts down from there. Nothing but a nak word can
 move a choice later, and the count then waits at zero. A beat accepted in t + 1 is picked in t + 2 and joins
 the next choice if that lies later, so ``det_slot_o`` is high while the count lies in 3 to k + 2, where k is the
-number of kept beats of the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at most k flagged
-beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats per flit time. We
-keep the window at the end of the flit time because a beat accepted earlier would only wait longer for the
-same flit.
+number of kept slots still free in the flit sent next, at most ``STREAM_SHARE``. Each flit therefore gets at
+most k flagged beats, which always find their kept slots, and the die accepts at most ``STREAM_SHARE`` beats
+per flit time. We keep the window at the end of the flit time because a beat accepted earlier would only wait
+longer for the same flit.
+
+The kept slots are normally all free when the window opens, because beats of the window are picked after it.
+The exception is a warm retrain. A flagged beat accepted before the link dropped can sit in a kept slot of a
+packed flit that was not yet sent, and it leaves with the first new payload flits after the replay. Counting
+the keep instead of the free slots let a new beat find no kept slot, wait a flit in the queue and arrive a flit
+time late (``det_x4`` on seeds 403 and 442). A beat that waits in the queue also breaks the rule that nothing
+older is queued at an acceptance, which the ``FlaggedNeverQueued`` assertion of ``ag_stream`` caught on seeds
+441 and 443.
 
 With B the beat time (1, 2 or 4 cycles), W = 4B, D the ``RTT.one_way`` field, r bit 0 of ``RTT.rtt`` and S the
 largest share (2), the terms are:
@@ -1367,7 +1414,7 @@ largest share (2), the terms are:
      - transmit pipeline of ``ag_flit`` with a marker ahead of the flit
    * - first word to the far arrival stamp
      - D + r
-     - an odd lane round trip may leave this direction one cycle longer than D
+     - read on the far counter, see below
    * - arrival stamp to the last beat
      - 4B
      - receive pipeline of ``ag_lane`` and the beat register
@@ -1385,6 +1432,15 @@ direction: the other classes never take kept slots, link credit messages go only
 classes, and the die sends control flits only after acceptance has closed and the drain bound has passed.
 Errors are not covered, because a replay or more than one nak word delays a beat past its due time, and it is
 then delivered late.
+
+The term r is not a lane effect. Due times are compared on the far die's counter, and the slave steps its
+counter by ``t1 + D - t2`` with D the round trip halved and rounded down. With d1 and d2 the delays from the
+master to the slave and back, the slave then reads the master's count plus D - d1. A beat from the master
+therefore reaches the slave D cycles later on the slave's counter, and a beat from the slave reaches the
+master d1 + d2 - D = D + r cycles later on the master's counter. Equal delays in both directions give an even
+round trip and r = 0. We keep r on both dies. ``TRAINED_MIN`` is loaded at link-up, while
+``CTRL.time_master`` can be written at any time, and the term costs the master one cycle only on a link whose
+directions differ by an odd number of cycles.
 
 The bound is checked in every top-level test. ``ag_det_bound`` holds, for simulation only, the acceptance cycle
 of every flagged beat that has not launched, and asserts that none gets older than the drain bound, one cycle
