@@ -63,7 +63,8 @@ The lane unit is split by job:
 
 Every configuration input (mode, width, maps, reversal, marker interval, pattern limits) is registered once in
 ``ag_lane``. The maps become one-hot selects in that register stage, so the 18-way lane multiplexers on both
-sides are AND-OR trees with static selects.
+sides are AND-OR trees with static selects. Only the receive drain (see Receive) also decodes ``mode_i``
+before its register, which puts a few gates between the mode register of ``ag_train`` and the receive outputs.
 
 Transmit
 ~~~~~~~~
@@ -180,6 +181,21 @@ holds until the mode leaves align and flit. Marker errors are counted only after
 data and nak cycles and fires after ``max(2 x am_interval_i, 64)`` of them. The floor of 64 keeps short
 intervals at x4, where a flit with its marker takes 17 cycles, from raising false errors.
 
+The receive side has its own mode register. It follows ``mode_i`` except when the mode drops from flit to off,
+where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignment, deskew, framing and receive
+lane maps are kept meanwhile, so the peer's last flits still on the wire come out as beats and their headers
+reach ``ag_replay``. A peer that resets can get its first train request to us over a short sideband before its
+last flits have crossed a long wire, and without the drain their acks were lost. The one-way delay measured in
+the top-level tests is the wire delay plus 9 cycles with up to 96 UI of skew, so the last beat of a flit whose
+last word left the peer before it stopped arrives within about 55 cycles at the 40-cycle wire limit, inside the
+64 cycles at every width.
+
+``rx_flit_mode_o`` falls a few cycles after the drain ends, and ``ag_train`` waits for that before it leaves
+request, so the receive lanes never change to pattern in the middle of a drain. ``rx_locked_o`` is held low
+during the drain, so ``STATUS.locked`` still falls when the flit states end. Any other mode that does arrive
+during a drain ends it. The receive side then passes through off for one cycle, so the alignment restarts, and
+its outputs are held low for eight cycles while the old words leave the pipeline.
+
 The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
 is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
 The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
@@ -191,12 +207,13 @@ Storage and checks
 The deskew holds 18 x 8 words of 32 bits in flops. The unit has 18 transmit scramblers, 18 pattern checkers
 and 16 descramblers.
 
-Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly
-``LaneTxLat`` cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker
-together, no gap in the flit word stream, a data word with the flit start after every flit-mode marker, no
-deskew overflow or underflow, the first released word is the start marker, one-to-one lane maps, offset held
-once locked, the newest bits of an aligned word three cycles after they entered, one word class per cycle
-after the vote, and known values on ready, lock and lane outputs.
+Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly ``LaneTxLat``
+cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker together, no gap
+in the flit word stream, a data word with the flit start after every flit-mode marker, no deskew overflow or
+underflow, the first released word is the start marker, a receive mode that differs from the transmit mode only
+in a drain or on its way out of one, one-to-one lane maps, offset held once locked, the newest bits of an
+aligned word three cycles after they entered, one word class per cycle after the vote, and known values on
+ready, lock and lane outputs.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
 register-to-register path is 29 two-input gates in ``ag_lane_tx`` (marker interval compare), 27 in
@@ -233,6 +250,9 @@ Each state sends one burst of messages. A 5-bit burst index walks the messages o
 which the sideband takes a message, and a 9-bit counter restarts the burst 256 cycles after it ended. The
 burst also restarts on entry to a state and when the own result or the own lock appears. A retrain started by
 this die is remembered with the old attempt and echo and sent once at the head of the request burst.
+
+Request moves to pattern only with ``rx_flit_mode_i`` low. After the flit states this holds request until the
+receive drain of ``ag_lane`` is over, and at a first training the input is already low.
 
 .. list-table:: Training pipelines
    :header-rows: 1
@@ -599,16 +619,25 @@ with ``rx_hdr_valid_i``.
 
 Events are registered as they arrive (the IN stage) and applied one per cycle in the next cycle (the K stage)
 in this order: the link-up ack, a nak word, a replay timeout, a header. A header registered together with
-another event is dropped, which is safe because every header repeats the cumulative ack. K classifies the
+another event stays in its IN register and is applied in the next cycle, unless a newer header replaces it.
+It can carry the last ack before a peer reset, so dropping it would make the survivor count a flit that the
+peer had received as dropped. K classifies the
 sequence against O and N as the specification sets out, moves O, and on a restart sets ``send_q``,
 invalidates the staged flit and stops the fetch in progress. ``send_q`` has one writer with this priority: a
 restart, then an ack beyond ``send_q``, then the increment of a take.
 
-The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N,
-nothing is staged and no store is running. A store takes the port whenever it comes and the fetch resumes
-after it. A flit is staged four reads and one cycle after the fetch starts, and the fetch of the next one
-starts in the cycle after a take. The send path chooses every flit time, so at x16 resent flits leave at
-every second choice and at x8 and x4 at every choice.
+The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N
+and no store is running. It then reads beats 0 and 1 of flit ``send_q + 1``, if that flit is also to be
+resent, into two early registers and waits for the take. At the take the early beats move to the staging
+register, and beats 2 and 3 are read in the next two cycles, so the next flit is staged four cycles after
+the take. This is one flit time at x16, and resent flits leave at every choice at all three widths. A beat
+of the next flit that arrives in the cycle of the take is written straight into the staging register. A
+store takes the port whenever it comes and the fetch resumes after it. The first flit after a restart is
+staged four reads and one cycle after the fetch starts.
+
+We kept the one-port ``ag_ram_1p`` of 128 x 512. A second port would not help, because the four reads
+alone fill a flit time at x16, and a 1,024-bit read would need a 64-word macro, which the wrapper does not
+map. The early registers add 1,024 flops without reset.
 
 A cold start copies O and N into the drop walk and clears the state. The walk then gives the counts of one
 unacked flit per cycle on ``drop_stream_o`` and ``drop_coh_o``. ``tx_new_ok_o`` stays low until it ends, so no
@@ -640,7 +669,7 @@ Latencies
    * - ``rx_nak_valid_i`` (restart, no store running) to ``replay_valid_o``
      - 7
    * - ``replay_take_i`` to the next ``replay_valid_o`` (no store running)
-     - 6
+     - 4
    * - ``tx_new_take_i`` to ``tx_next_seq_o`` incremented
      - 1
    * - replay timer expiry to restart applied
@@ -654,8 +683,8 @@ the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, cho
 
 Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
-flit, one event applied per cycle, nak requests only while naking and cancels only after a request, E never
-moved but by an accepted flit or a cold start.
+flit after all four of its reads, one event applied per cycle, nak requests only while naking and cancels only
+after a request, E never moved but by an accepted flit or a cold start.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000
 two-input cells and 11,900 flops) the longest path was the 64-bit stamp addition at the flit choice, mapped as
@@ -881,15 +910,21 @@ the split stores and 132 head credits, a one-slot class alone at the 40-cycle wi
 We size the defaults on these figures:
 
 * A one-slot class alone at x16 needs about L head credits. Reserved 4 plus a head cap of 140 gives 144, which
-  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 132 data
-  credits.
+  leaves about 7% over L. A data class alone needs about 0.75 L of each kind, about 100, under the 112 data
+  credits (reserved 4 plus a data cap of 108).
 * The three coherence classes at x4 need about 0.94 x 186, so 175 head credits, out of up to 232 (the head pool
   and their reservations).
-* A stalled class holds at most 144 head and 132 data entries, which leaves 80 head and 104 data entries of the
-  pools. A single running class can then hold 83 head and 107 data entries (one less for a request class,
-  because of the bubble), and several running classes hold more. A class that ran at rate r before the stall
-  needs r L / 2 entries to keep half of it. That is at most 72 for a class alone, because r L never exceeded its
-  144 credits, and about 87 for the coherence classes together at x4.
+* A stalled one-slot class holds at most 144 head entries, which leaves 80 of the head pool. A stalled class
+  whose messages always carry data (W, R, stream) holds at most 112 data entries and as many heads, which
+  leaves 124 data and 112 head entries of the pools. A single running class can then hold at least 83 head
+  and 107 data entries (one less for a request class, because of the bubble), and several running classes
+  hold more. A class that ran at rate r before the stall needs r L / 2 entries to keep half of it. That is at
+  most 72 for a class alone, because r L never exceeded its 144 credits, and about 87 for the coherence
+  classes together at x4.
+* A stalled W also holds the AW messages of the bursts it blocks, 18 heads in ``axi_w_stall``. With a data
+  cap of 128 the two left 0 to 3 entries of the head pool while the R, stream and coherence classes ran, fewer
+  than the two a request class needs, so the responses took the last entries and the coherence snoops fell
+  to 40% of their rate. The cap of 108 leaves about 20 more entries in the pool.
 
 Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
 reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after

@@ -407,8 +407,9 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
    * - ``axi_link_down``
      - 163
      - ``CTRL.link_en`` cleared with 64 transactions open: ``STATUS.axi_down`` at once, open and new requests
-       end with SLVERR, then a cold link-up and normal traffic
-     - SLVERR answers while down
+       end with SLVERR, no response first shown after the entry completes normally, then a cold link-up and
+       normal traffic
+     - normal completions before and after the entry, SLVERR answers while down
    * - ``axi_resp_drop``
      - 164
      - die B's memory answers die A's 32 reads and 32 writes only after the cold link-up that die A's reset
@@ -425,6 +426,56 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
      - a 16-bit marker counter saturates at 0xFFFF under one inverted lane with markers at every flit, and a
        write clears it
      - cycles to saturate
+
+AXI isolation and reset counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A W class stalled at the far manager port keeps its reservation and cap of the far data store filled while
+the other data classes run, which tests the isolation rule (Classes, credits and ordering in the interface
+specification) on the store. ``axi_w_stall`` runs AXI reads and writes in both directions beside saturated streams and
+coherence traffic (30% with data) on a 40-cycle wire, then holds WREADY of die B's memory low.
+
+* The rate of every class before the stall is the mean of two windows (2,000 cycles at x16, 4,000 at x4).
+  After half a window of settling, each of four stall windows must give every class at least half that rate.
+* Three classes are left out of the rate check because the stall holds them by the rules of the manager
+  port: A>B W itself, A>B AW (a ninth burst with W owed waits) and the B responses to die A's writes. The
+  memory must take no W beat during the stall, and die A must end it with all 32 write trackers busy.
+* Once W is taken again every class, those three included, must move within one window. The AXI and stream
+  models then check that every transfer arrived once and in order, and the clean-link counters stay zero.
+
+``reset_overtake_a`` and ``reset_overtake_b`` reset one die for 20 cycles under stream, coherence and AXI
+traffic with the wire drawn from 34 to 40 cycles and the sideband at 8 cycles in both directions. The reset
+die's first training message then reaches the survivor some 30 cycles ahead of the last flits it sent. Those
+flits arrive whole before the cold link-up, so their acks count by the reset table of the specification.
+``CNT_DROPPED`` and ``CNT_COH_LOST`` of the survivor must equal the transfers accepted before its cold
+link-up less those acknowledged in the last ack on the reset die's lanes, and both stay zero on the reset
+die. ``CNT_ABORTED`` must match the abort beats seen, ``CNT_LATE`` must be zero, and ``CNT_AXI_SLVERR`` and
+``CNT_AXI_WFILL`` must match the AXI model. The plusarg ``+sb_delay=N`` runs the same stimulus with a slower
+sideband for comparison.
+
+``axi_link_down`` takes the entry to link down for good as the second cycle after the clock edge that
+completes the write of ``CTRL.link_en``, because ``CTRL`` takes the write at that edge and the link state
+follows one edge later. From the entry on, die A may complete a response without SLVERR only if it was
+already on ``s_axi_rvalid_o`` or ``s_axi_bvalid_o`` in the entry cycle, so at most one read and one write.
+A watcher samples the port at every falling edge and notes the cycle in which each beat first appeared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 44 24
+
+   * - Test
+     - Seeds
+     - Checks
+     - Figures
+   * - ``axi_w_stall``, ``axi_w_stall_x4``
+     - 181, 182
+     - every class but A>B W, AW and B>A B at least half its rate in every stall window, no W taken while
+       stalled, 32 write trackers busy, all classes moving after the stall, AXI and stream models clean
+     - per class: mean before, least stalled window, window after; most data entries used at die B
+   * - ``reset_overtake_a``, ``reset_overtake_b``
+     - 191 to 193, 194 to 196
+     - drop counts of the survivor exactly, zero on the reset die, aborted, late, SLVERR and fill counters
+     - counts and their expected values, wire and sideband delays
 
 Deterministic latency
 ~~~~~~~~~~~~~~~~~~~~~
@@ -497,6 +548,48 @@ sideband.
        and keep ``STATUS.det_open`` low and nothing accepted for 2,000 cycles, until ``DET_N`` is written
        with the new minimum and traffic is exact again
      - least N, steps, toggles, lifting wire, trained minimum before and after, latency histogram
+
+Acceptance under register writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests make the register writes that the specification allows under a deterministic stream and read
+back after each one whether acceptance closed. The APB driver leaves an idle cycle between transfers, so the
+test drives die A's APB pins itself: the write is followed at once by back-to-back reads of ``STATUS``. A read
+returns the value of its setup cycle, so one write shows every second cycle after it. Half of the writes of a
+kind start the reads one cycle later, and together they show every cycle from the first after the write's
+access cycle on. Each cycle's ``s_axis_tready_o`` and ``TVALID`` are recorded beside it.
+
+We check, for every write:
+
+* ``STATUS.det_open`` is clear in the first ``old - new`` cycles after a write that lowers ``DET_N`` and set in
+  every read cycle after them, and ``s_axis_tready_o`` stays low in those cycles;
+* ``STATUS.det_open`` is set in every read cycle after any other write except ``CTRL.sync``, because no
+  closure of the specification applies to it;
+* after ``CTRL.sync`` on the time master, ``STATUS.synced`` must clear and be set again within 4,000 cycles.
+  Acceptance must be closed while synced is clear and open in every read after it is set again;
+* in every read cycle that shows acceptance closed, ``s_axis_tready_o`` is low.
+
+The latency checker holds every flagged beat to the ``DET_N`` in force at its acceptance, the order and the
+share per flit time, as for the other deterministic tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 50 24
+
+   * - Test
+     - Seeds
+     - Stimulus and checks
+     - Figures
+   * - ``det_writes_x16``, ``det_writes_x4``
+     - 521, 522
+     - the shortest wire, die A at full rate in deterministic mode from ``DET_N`` 64, die B at 15% in
+       reliable mode with AXI reads and writes. Four writes of each kind in a shuffled order, 300 to 600
+       cycles apart: ``CTRL`` with its own value, ``CTRL.sync``, ``CTRL.coh_en`` cleared and set again,
+       ``DET_N`` raised (once to 64), lowered (once to the least allowed value), lowered by one and written
+       with its own value, and ``STREAM_SHARE`` written with its own value and changed between 1 and 2.
+       Every flagged beat exact, ``CNT_LATE`` zero and acceptance open after the last write
+     - per kind: writes, latest cycle after a write read closed, beats accepted in the watched cycles,
+       failed writes; longest time to synced again
 
 Time sync tests
 ~~~~~~~~~~~~~~~
@@ -791,6 +884,32 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
 
 Link tests print the lock time, beats and flits received, markers, naks (requested, sent, received), nak
 latency, launch-to-arrival delay, beat latency, the shortest notice lead and the marker gaps.
+
+Replay bench
+~~~~~~~~~~~~
+
+``dv/unit/replay/ag_replay_tb.sv`` drives one ``ag_replay`` through a stand-in of the send path, which
+chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The two tests
+below cover a header taken at a replay timeout and resent flits at x16. The first one also reads two
+K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to show that the header met the expiry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and check
+   * - ``replay_timeout_header``
+     - 213
+     - eight flits unacked with a replay timeout of 100. A first run finds the cycle of the timeout, and
+       three more runs put a header acking three flits in the IN stage together with the expiry: an ack, an
+       ack with a nak word for the oldest flit, and a nak. The resend must start at the acked flit, and a cold
+       start must then count exactly the messages of the five flits left
+   * - ``replay_back_to_back``
+     - 214
+     - 24 flits resent after a nak word with a flit chosen every 4, 8 and 16 cycles. Every resent flit must
+       be taken at the next choice after the one before
 
 Running
 ~~~~~~~

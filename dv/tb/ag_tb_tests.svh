@@ -436,6 +436,8 @@ class ag_tb_tests;
 
   // AXI bridge
   `include "tests/ag_tb_test_axi.svh"
+  `include "tests/ag_tb_test_axi_iso.svh"
+  `include "tests/ag_tb_test_reset_overtake.svh"
   `include "tests/ag_tb_test_regs.svh"
 
   // receive buffer
@@ -450,6 +452,7 @@ class ag_tb_tests;
 
   // deterministic sending side
   `include "tests/ag_tb_test_det_send.svh"
+  `include "tests/ag_tb_test_det_writes.svh"
 
   // lane delay
   `include "tests/ag_tb_test_lane_delay.svh"
@@ -545,6 +548,10 @@ class ag_tb_tests;
       "axi_reset_b":     test_axi_die_reset(DieB);
       "axi_link_down":   test_axi_link_down();
       "axi_resp_drop":   test_axi_resp_drop();
+      "axi_w_stall":     test_axi_w_stall(WIDTH_X16);
+      "axi_w_stall_x4":  test_axi_w_stall(WIDTH_X4);
+      "reset_overtake_a": test_reset_overtake(DieA);
+      "reset_overtake_b": test_reset_overtake(DieB);
       "time_sync":       test_time_sync();
       "regs":            test_regs();
       "regs_saturate":   test_regs_saturate();
@@ -578,6 +585,8 @@ class ag_tb_tests;
       "det_send_x8":     test_det_send(WIDTH_X8, 20, 2);
       "det_send_x4":     test_det_send(WIDTH_X4, 1, 2);
       "det_send_share1": test_det_send(WIDTH_X16, 10, 1);
+      "det_writes_x16":  test_det_writes(WIDTH_X16);
+      "det_writes_x4":   test_det_writes(WIDTH_X4);
 
       // lane delay
       "lane_delay_x16":  test_lane_delay(WIDTH_X16);

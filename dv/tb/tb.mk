@@ -62,6 +62,9 @@ TB_TESTS += axi_goodput:151
 TB_TESTS += axi_reset_a:161 axi_reset_b:162
 TB_TESTS += axi_link_down:163 axi_resp_drop:164
 TB_TESTS += regs:171 regs_saturate:172
+TB_TESTS += axi_w_stall:181 axi_w_stall_x4:182
+TB_TESTS += reset_overtake_a:191 reset_overtake_a:192 reset_overtake_a:193
+TB_TESTS += reset_overtake_b:194 reset_overtake_b:195 reset_overtake_b:196
 
 # receive buffer
 TB_TESTS += coh_data_mix:111
@@ -81,6 +84,9 @@ TB_TESTS += time_die_reset:415 time_lost_beat:416 time_ctrl_sync:417
 # deterministic sending side
 TB_TESTS += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
 
+# register writes under a deterministic stream
+TB_TESTS += det_writes_x16:521 det_writes_x4:522
+
 # lane delay, equal both ways
 TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x8:604 lane_delay_x4:605 lane_delay_x4:606
 
@@ -89,8 +95,8 @@ TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x
 # target. The README's known-issues list gives the reason for each.
 # time_marker does not reach a sync or acknowledge flit with a marker one flit ahead on its seed
 TB_KNOWN_FAIL := time_marker:414
-# axi_link_down sees two normal completions after link_en is cleared on this seed, one more than it allows
-TB_KNOWN_FAIL += axi_link_down:163
+# det_writes shows STATUS.det_open set in the cycle in which CTRL.sync clears synced on the master
+TB_KNOWN_FAIL += det_writes_x16:521 det_writes_x4:522
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.
