@@ -95,8 +95,6 @@ TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x
 # target. The README's known-issues list gives the reason for each.
 # time_marker does not reach a sync or acknowledge flit with a marker one flit ahead on its seed
 TB_KNOWN_FAIL := time_marker:414
-# det_writes shows STATUS.det_open set in the cycle in which CTRL.sync clears synced on the master
-TB_KNOWN_FAIL += det_writes_x16:521 det_writes_x4:522
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.
