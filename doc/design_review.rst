@@ -43,7 +43,7 @@ taken into the design, and the test or run that covers it.
        bound of every flagged beat in every top-level test.
      - ``det_min_x16``, ``det_min_x8`` and ``det_min_x4`` (pass): N equal to the trained minimum with a
        saturating stream and reverse traffic, every beat exact. ``det_x16``, ``det_x8`` and ``det_x4`` (use
-       case one, 500 retrains) are known failures: a few draws see beats one or two cycles late.
+       case one, 500 retrains, pass): every beat accepted while acceptance is open is exact.
 
    * - R4
      - In deterministic mode a saturating stream fills every flit, so AXI R, B and coherence responses never
@@ -61,8 +61,9 @@ taken into the design, and the test or run that covers it.
      - Stamps are taken at lane boundaries, after control words on transmit and after deskew on receive.
        ``ag_lane`` announces each marker a flit ahead.
      - The launch-prediction assertion in the flit unit. ``time_marker``: markers forced right before and one
-       flit before ping, echo, sync and acknowledge flits, with equal counters and exact latency (a known
-       failure, the marker placement does not happen on its seed).
+       flit before sync and acknowledge flits, and right before ping and echo flits, at x16 and x8, with
+       equal counters and exact latency (pass). A marker inside a flit cannot occur, since flit-mode markers
+       go only before a flit's first word.
 
    * - R6
      - A slave die resets and accepts stream beats before the sync, so their due times are in an unrelated
@@ -72,7 +73,7 @@ taken into the design, and the test or run that covers it.
        Before a register retrain acceptance closes and in-flight beats drain. Late beats are delivered at
        once and counted.
      - ``time_die_reset``: die reset of slave and master in deterministic mode with the stream running, no
-       beat early after the cold link-up (fails on the share check after the relink). ``time_lost_beat``: a
+       beat early after the cold link-up (pass). ``time_lost_beat``: a
        lost stream flit, late beats counted exactly in ``CNT_LATE`` of the receiving die. ``make
        test-unit-release`` (``late``, ``stall``): no flagged beat early on the receive side and one late pulse
        for every beat shown after its due cycle.

@@ -405,7 +405,7 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
    * - ``axi_goodput``
      - 151
      - R10: both streams saturated at x16 while die A writes and reads 64-beat bursts; five-slot messages per
-       cycle each way at least 95% of three per flit (fails, see the known issues)
+       cycle each way at least 95% of three per flit
      - five-slot rate per direction, link messages, flits
    * - ``axi_reset_a``, ``axi_reset_b``
      - 161, 162
@@ -721,9 +721,11 @@ Limits
   it lets any transfer outstanding at the retrain be lost.
 * A transfer accepted between a die's cold link-up and the next status poll that sees it not up is treated
   as droppable, so the model is lenient by at most one poll period (about ten cycles) after a reset.
-* ``CNT_DROPPED`` and ``CNT_COH_LOST`` are printed, not checked, because flits lost on the wire at a reset are
-  not counted by either die and the model cannot separate them. ``CNT_AXI_RESP_DROP`` is checked exactly only
-  in ``axi_resp_drop``, where no response is on the wire at the reset, for the same reason.
+* ``CNT_DROPPED`` and ``CNT_COH_LOST`` are checked exactly only in ``reset_a``, ``reset_b`` and the
+  ``reset_overtake`` tests, which work out the last ack the reset die sent on its lanes. Elsewhere they are
+  printed, because flits lost on the wire at a reset are not counted by either die and the model cannot
+  separate them. ``CNT_AXI_RESP_DROP`` is checked exactly only in ``axi_resp_drop``, where no response is on
+  the wire at the reset, for the same reason.
 * The 32-bit counters cannot reach all ones in simulation time, so only a 16-bit marker counter is driven to
   saturation. The APB driver always writes all four byte strobes, so byte-strobe writes are not tested.
 * The AXI first-cycle access comes one cycle after the release of ``rst_ni``, the earliest cycle in which AXI
