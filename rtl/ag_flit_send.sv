@@ -109,9 +109,9 @@ module ag_flit_send
   endfunction
 
   // cycles from the decision to the first word on the lanes
-  function automatic logic [StampW-1:0] launch_offset(input width_e width, input logic marker);
+  function automatic logic [StampW-1:0] launch_offset(input width_e lane_width, input logic marker);
     logic [StampW-1:0] beat_cycles;
-    case (width)
+    case (lane_width)
       WIDTH_X16: beat_cycles = 1;
       WIDTH_X8:  beat_cycles = 2;
       WIDTH_X4:  beat_cycles = 4;
