@@ -92,8 +92,12 @@ Results
      - ``make synth``
 
 These figures are from the whole design with the time unit, the deterministic stream path and its release,
-as merged before the last fixes of this release (the lane receive offset, the acceptance closures after a
-retrain and the pattern-test window), which were not synthesized again. The design before the time unit gave
+as merged before the lane receive offset, the acceptance closures after a retrain and the pattern-test
+window were fixed. The later changes were not synthesized: the receive lanes' flit-mode drain, the early reads
+of resent flits (1,024 more flops), the acceptance logic that works on the settings a register write leaves
+and the new default data cap. A run of the later design stopped after 72 minutes of Yosys in the flow's
+memory report step, which failed to parse the JSON file it reads, and it was not repeated. The design before
+the time unit gave
 500,921 cells, 76,933 um\ :sup:`2` and +442.2 ps. The 28 macros are the eight replay RAM macros and the
 twenty of the two receive stores. The worst paths at WC were these:
 

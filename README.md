@@ -111,23 +111,24 @@ delayed lane, with the other lanes' skew on top.
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
-| Cold link-up from reset | none set | 1,237 to 1,402 cycles | `make test-top` (link_*) |
+| Cold link-up from reset | none set | 1,290 to 1,426 cycles | `make test-top` (link_*, lanes) |
 | Lane deskew | 96 UI | 224 UI by construction, 0 to 96 UI run | `make test-unit` (lane_skew), `make test-top` (lanes) |
 | Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
-| Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 33, 38, 50: 12,963, 6,748 and 3,712 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
-| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 32 to 70, 407 retrains in deterministic mode, 94 refused every N, 102,056 beats all exact. x8: 38 to 76, 354 and 147, 44,728 beats all exact. x4: 49 to 88, 202 and 299, 13,296 beats all exact | `make test-top` (det_x16, det_x8, det_x4) |
+| Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 32, 38, 50: 12,799, 6,746 and 3,817 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
+| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 32 to 70, 427 of the 501 link-ups in deterministic mode, 74 refused every N, 107,982 beats of the saturating stream all exact. x8: 37 to 76, 340 and 161, 43,546 beats all exact. x4: 49 to 88, 202 and 299, 13,296 beats all exact. The reverse stream's beats still in flight when the far die starts a register retrain arrive late and are counted in `CNT_LATE`, as the specification allows (x16: 4,055 of 35,028), and every other reverse beat is exact | `make test-top` (det_x16, det_x8, det_x4) |
 | Trained minimum, D the one-way delay and r bit 0 of the round trip | none set (`DET_N` 24 to 64) | D + r + 20, 26 and 38 at x16, x8 and x4. At most 64 up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Worst acceptance-to-far-message time within 1 to 3 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4) |
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
-| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the last fixes of this release) | `make synth` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
-| Top-level testbench build on 8 cores | at most 4 minutes | 95 s (load average 7 to 11 from other builds) | `make JOBS=8 tb-build` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 9 min 19 s for `bash .ci/run` in a fresh clone on an otherwise idle machine, 67 minutes of processor time (10 min 15 s in the run before, with the older run-time order) | `make ci` |
+| Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run | `make ci` (tb-build) |
+| `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
+| `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
 
-`make test-top` runs 105 tests. In the last `bash .ci/run`, of the 95 tests then listed, 92 passed and three failed (`det_x4`, `time_marker` and `axi_link_down` seed 163, whose count of normal completions was then one too tight). The eight AXI isolation and reset-count tests added since (`axi_w_stall`, `axi_w_stall_x4`, `reset_overtake_a` and `reset_overtake_b` on three seeds each) and `axi_link_down:163` pass when run alone with `make test-top TB_TESTS=...` on this tree. `make test-unit` runs 43 tests, which all pass, and `make mutants-ci` gave 20 killed, 2 proved and 2 waived.
+`make test-top` runs 106 tests and `make test-unit` 46, which all passed in the last `bash .ci/run`, with no known failures. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
 
 ## Planted faults
 
@@ -190,6 +191,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
-| Synthesis is before placement and misses the last fixes | The last `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain and the pattern-test window were fixed. It times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists, and layout has not been run. |
+| Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
-| `make ci` has not been timed on a two-core machine | The 67 minutes of processor time of the 8-core run suggest about 35 to 40 minutes on two cores, inside the 120-minute limit, but that has not been measured. |
+| `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
