@@ -85,7 +85,6 @@ module ag_time_sync
       wait_ack_q      <= 1'b0;
       tag_q           <= '0;
       timer_q         <= TimerMax;
-      master_synced_q <= 1'b0;
     end else begin
       up_q <= up_i;
       if (timer_q != TimerMax) begin
@@ -98,7 +97,6 @@ module ag_time_sync
         sync_valid_q    <= 1'b0;
         in_air_q        <= 1'b0;
         wait_ack_q      <= 1'b0;
-        master_synced_q <= 1'b0;
       end else begin
         // requests
         if (!up_q || retry) begin
@@ -128,16 +126,12 @@ module ag_time_sync
           in_air_q   <= 1'b0;
           wait_ack_q <= 1'b1;
           timer_q    <= TimerW'(1);
-          if (sync_ctrl_q) begin
-            master_synced_q <= 1'b0;
-          end
         end
         if (retry) begin
           wait_ack_q <= 1'b0;
         end
         if (ack_match) begin
-          wait_ack_q      <= 1'b0;
-          master_synced_q <= 1'b1;
+          wait_ack_q <= 1'b0;
         end
       end
     end
@@ -214,11 +208,9 @@ module ag_time_sync
       ack_valid_q    <= 1'b0;
       ack_tag_q      <= '0;
       ack_in_air_q   <= 1'b0;
-      slave_synced_q <= 1'b0;
     end else if (time_master_i || !link_live) begin
       ack_valid_q    <= 1'b0;
       ack_in_air_q   <= 1'b0;
-      slave_synced_q <= 1'b0;
     end else begin
       // the acknowledge goes out once the step has been applied
       if (step_busy_i) begin
@@ -229,8 +221,7 @@ module ag_time_sync
         ack_in_air_q <= 1'b1;
       end
       if (ack_in_air_q && ack_launch_i) begin
-        ack_in_air_q   <= 1'b0;
-        slave_synced_q <= 1'b1;
+        ack_in_air_q <= 1'b0;
       end
     end
   end
@@ -250,8 +241,8 @@ module ag_time_sync
 
   assign msg_valid_o = sync_valid_q || ack_valid_q;
 
-  // NEXT SYNCED STATE
-  // Acceptance is registered, so it follows this value to rise and fall in the same cycle as the flag.
+  // SYNCED FLAGS
+  // The next values also go out, because acceptance is registered and must rise and fall with the flag.
   logic master_synced_d;
   logic slave_synced_d;
 
@@ -273,14 +264,22 @@ module ag_time_sync
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      master_synced_q <= 1'b0;
+      slave_synced_q  <= 1'b0;
+    end else begin
+      master_synced_q <= master_synced_d;
+      slave_synced_q  <= slave_synced_d;
+    end
+  end
+
   assign synced_next_o = time_master_i ? master_synced_d : slave_synced_d;
   // Both flags clear a cycle after the link state changes, so the state gates them as well.
   assign synced_o    = time_master_i ? master_synced_q && up_i : slave_synced_q && link_live;
 
   // ASSERTIONS
   `AG_ASSERT(OneRole, !(sync_valid_q && ack_valid_q))
-  `AG_ASSERT(NextIsNext, $past(time_master_i) == time_master_i |-> $past(synced_next_o) == (time_master_i ?
-                         master_synced_q : slave_synced_q))
   `AG_ASSERT(MasterNeverSteps, time_master_i |-> !take)
   `AG_ASSERT(SyncInOrder, !(sync_valid_q && in_air_q) && !(in_air_q && wait_ack_q))
   `AG_ASSERT(AckAfterStep, $rose(ack_valid_q) |-> $past(step_busy_i))
