@@ -499,9 +499,19 @@ transmit lanes follow the new state at once, but its receive lanes go on taking 
 covers the flits that the peer sent whole before it stopped and that are still on the wire, up to the wire
 limit, the skew and the receive path. Their headers are used as set out under Replay, so an ack that the peer
 sent just before a reset is taken even when its first training message arrives on the sideband ahead of those
-flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit that
-fails its checks is counted as a CRC error as usual. A die in request does not move to pattern while its
-receive lanes still take flits.
+flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit among
+them that fails its checks is counted as a CRC error as usual. A die in request does not move to pattern while
+its receive lanes still take flits.
+
+End of the peer's words. A die whose lanes leave the align and flit states sends zero on every lane, as the
+off lanes of request, back-off, disabled and reset do. Once locked, the receiver takes the first word cycle in
+which every active lane carries zero (before descrambling) as the end of the peer's words. From that cycle on
+its receive lanes drop the lock and the flit mode and pass nothing on: no beats, no control words and no
+marker errors. This lasts until the lanes start alignment again at the next pattern or align state. A flit that
+is still incomplete at the end of the peer's words, or when the 64 cycles above run out, is dropped without a
+count, because the peer cut it short or the own die stopped taking it. Markers and nak words carry their codes,
+and data words are scrambled, so a peer that still sends gives such a cycle only when its payload equals the
+scrambler output on every active lane in that cycle. That flit is then lost to a retrain and resent by replay.
 
 Training and link states
 ------------------------
@@ -814,6 +824,9 @@ From up a die retrains on any of these:
    * - replay limit
      - more than ``REPLAY_TIMEOUT.limit`` replays start while the oldest unacked payload flit stays the same
      - yes
+   * - peer stopped
+     - the receive lanes see the end of the peer's words (see Lanes)
+     - yes
    * - peer
      - a retrain message, or a new train request
      - no
@@ -885,11 +898,13 @@ counted once as a CRC error (``CNT_CRC`` and the CRC retrain threshold). Such a 
    * - lane dead or too noisy in the pattern test
      - repaired by the lane map, or the width falls
    * - peer die reset
-     - seen as a lost link (CRC and marker errors, then retrain), followed by a cold link-up
+     - seen as the end of the peer's words, then a retrain without any error counted, followed by a cold
+       link-up
 
 Up to three CRC errors can arise in one cycle. They are queued and counted one per cycle, so none is lost.
 When a die leaves flit mode (a retrain, link enable cleared, or a reset), the flit on its lanes may be cut
-short in any beat. The peer drops it as a CRC failure. Every flit that is sent whole carries good CRCs.
+short in any beat. The peer drops it without a count (see Lanes). Every flit that is sent whole carries good
+CRCs.
 
 A payload flit lost to a CRC failure is resent by replay, so its messages and its credit return arrive once
 and in order. The same holds for the payload flits in flight in either direction when the link drops for a
@@ -1818,11 +1833,89 @@ data fields read as zero and ignore writes.
      - 0
      - Data store entries in use, 0 to 256.
 
+Credit mirror
+~~~~~~~~~~~~~
+
+The mirror registers show this die's mirror of the peer's two stores (see Classes, credits and ordering), per
+class and kind. Every field is zero after reset. A cold link-up loads them from the peer's advertisement: each
+``free`` field takes the peer's reservation of its class and kind, each ``shared`` field becomes zero, and the
+pool fields take the peer's pools. From then on a message sent lowers ``free`` of its class by one for each
+credit it takes from the reservation, or raises ``shared`` and lowers the pool field of its kind for each
+shared one. A credit return raises the pool and lowers ``shared`` first, and raises ``free`` after. A warm
+retrain changes nothing. The fields follow the mirror one cycle late. With no message in flight and every
+message read out of the peer's stores, ``free`` equals the peer's ``HEAD_ACTIVEc`` or ``DATA_ACTIVEc``
+reservation, ``shared`` is zero and the pool fields equal the peer's ``POOL_ACTIVE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 7 12 7 8 42
+
+   * - Address
+     - Name
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0x400 + 8c
+     - HEAD_MIRRORc (c = 0 to 8)
+     - 8:0
+     - free
+     - RO
+     - 0
+     - Head credits of class ``c`` left in its reservation at the peer.
+   * -
+     -
+     - 24:16
+     - shared
+     - RO
+     - 0
+     - Shared head entries at the peer held by class ``c``.
+   * - 0x404 + 8c
+     - DATA_MIRRORc (c = 0 to 8)
+     - 8:0
+     - free
+     - RO
+     - 0
+     - Data credits of class ``c`` left in its reservation at the peer. Zero for classes 0, 2 and 4.
+   * -
+     -
+     - 24:16
+     - shared
+     - RO
+     - 0
+     - Shared data entries at the peer held by class ``c``. Zero for classes 0, 2 and 4.
+   * - 0x448
+     - POOL_MIRROR
+     - 8:0
+     - head_free
+     - RO
+     - 0
+     - Shared head entries free at the peer.
+   * -
+     -
+     - 24:16
+     - data_free
+     - RO
+     - 0
+     - Shared data entries free at the peer.
+
 Error counters
 ~~~~~~~~~~~~~~
 
 All counters are RC and reset to zero. The marker counters are 16 bits wide and the others 32 bits. A
 counter that several events reach in one cycle adds them all.
+
+``CNT_CRC`` and ``CNT_MARKERp`` count only errors on words that the peer sent. These are never counted:
+
+* the words after the end of the peer's words (see Lanes), up to the next alignment
+* the words after the receive lanes stop taking flits, 64 cycles after the die left the flit states
+* a flit cut short because either die left the flit states
+
+The CRC and marker retrain triggers see the same errors. Without bit errors on the lanes, both counters
+therefore stay at zero on both dies through warm and cold retrains of every cause, a cleared and set
+``CTRL.link_en`` and a reset of either die. With bit errors, ``CNT_CRC`` grows by one for every flit that the
+peer sent whole with a corrupted word and that arrived while the receive lanes took flits.
 
 .. list-table::
    :header-rows: 1
