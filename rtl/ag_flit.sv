@@ -59,6 +59,7 @@ module ag_flit
     input  logic             rx_beat_valid_i,
     input  logic             rx_beat_sof_i,
     input  logic             rx_flit_arrive_i,
+    input  logic             rx_flit_mode_i,
 
     // RECEIVED TRAFFIC TO AG_ARB
     output logic                           rx_msg_valid_o,
@@ -305,6 +306,7 @@ module ag_flit
       .rx_beat_valid_i  (rx_beat_valid_i),
       .rx_beat_sof_i    (rx_beat_sof_i),
       .rx_flit_arrive_i (rx_flit_arrive_i),
+      .rx_flit_mode_i   (rx_flit_mode_i),
       .buf_free_i       (buf_free),
       .wr_valid_o       (wr_valid),
       .wr_buf_o         (wr_buf),

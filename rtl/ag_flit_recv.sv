@@ -18,6 +18,7 @@ module ag_flit_recv
     input logic             rx_beat_valid_i,
     input logic             rx_beat_sof_i,
     input logic             rx_flit_arrive_i,
+    input logic             rx_flit_mode_i,    // the lanes take the peer's flits
 
     // FLIT BUFFERS
     input  logic [ NumBufs-1:0]      buf_free_i,
@@ -138,6 +139,9 @@ module ag_flit_recv
   logic       [     StampW-1:0] arrive_stamp_q;
   logic                         arrive_pend_q;
   logic                         flit_en_q;
+  logic                         lanes_on_q;
+  logic                         cut_q;
+  logic                         cut;
   logic                         sof_seen;
   logic       [     StampW-1:0] sof_stamp;
 
@@ -221,6 +225,11 @@ module ag_flit_recv
   assign beat_index = start ? 2'd0 : index_q + 2'd1;
   assign beat_buf   = start ? alloc_buf : buf_q;
 
+  // A flit still open once the lanes have stopped taking flits was cut short by either die, and it is
+  // dropped without a count. The last beat can come in the cycle the flit mode falls, so this acts a cycle
+  // later.
+  assign cut        = cut_q && open_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q  <= 1'b0;
@@ -242,6 +251,20 @@ module ag_flit_recv
     end else if (follow) begin
       open_q  <= (index_q != 2'd2);
       index_q <= index_q + 2'd1;
+    end else if (cut) begin
+      open_q <= 1'b0;
+      drop_q <= 1'b0;
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_on_q <= 1'b0;
+      cut_q      <= 1'b0;
+    end else begin
+      lanes_on_q <= rx_flit_mode_i;
+      cut_q      <= lanes_on_q && !rx_flit_mode_i;
     end
   end
 
@@ -455,6 +478,9 @@ module ag_flit_recv
     if (truncate && held_q) begin
       release_o[buf_q] = 1'b1;
     end
+    if (cut && held_q) begin
+      release_o[buf_q] = 1'b1;
+    end
     if (cold_start_i) begin
       release_o = '1;
     end
@@ -530,6 +556,8 @@ module ag_flit_recv
   `AG_ASSERT_KNOWN(CtrlValidKnown, ctrl_rx_valid_o)
   `AG_ASSERT_KNOWN(CreditValidKnown, rx_credit_valid_o)
   `AG_COVER(TruncateSeen, truncate)
+  `AG_ASSERT(NoBeatAfterCut, cut_q |-> !rx_beat_valid_i)
+  `AG_COVER(CutSeen, cut)
   // The sender's pacing keeps at most one message a cycle flowing into extraction, so a payload flit always
   // finds a free buffer while the link is up.
   `AG_ASSERT(PacingKeepsBuffers, up_flag_i && flit_en_i |-> !overrun)

@@ -82,6 +82,21 @@ module ag_lane_destripe
     end
   end
 
+  // END OF THE PEER'S WORDS
+  // A peer that leaves align or flits sends zero on every lane. That word and all after it are dropped, and
+  // the restart ends the lock, so words the peer never sent cannot count as errors.
+  logic [MaxActive-1:0] lane_zero;
+  logic                 peer_stop;
+  logic                 locked_q;
+
+  always_comb begin
+    for (int l = 0; l < MaxActive; l++) begin
+      lane_zero[l] = !active[l] || (u_word_q[l] == '0);
+    end
+  end
+
+  assign peer_stop = u_valid_q && locked_q && !flush && (lane_zero == '1);
+
   // CLASSIFY BY MAJORITY
   logic [   TallyW-1:0] marker_tally;
   logic [   TallyW-1:0] nak_tally;
@@ -108,7 +123,7 @@ module ag_lane_destripe
                        {1'b0, lanes});
   assign is_marker = u_valid_q && is_control && (marker_tally >= nak_tally);
   assign is_nak = u_valid_q && is_control && (marker_tally < nak_tally);
-  assign is_data = u_valid_q && !is_control;
+  assign is_data = u_valid_q && !is_control && !peer_stop;
 
   always_comb begin
     for (int l = 0; l < MaxActive; l++) begin
@@ -159,7 +174,6 @@ module ag_lane_destripe
   logic [     SeqW-1:0]            c_nak_seq_q;
   logic [MaxActive-1:0][LaneW-1:0] c_lane_q;
   logic                            arrive_q;
-  logic                            locked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,6 +335,10 @@ module ag_lane_destripe
         lost_q <= '0;
       end else if (c_data_q || c_nak_q) begin
         lost_q <= (&lost_q) ? lost_q : lost_q + 1'b1;
+      end
+
+      if (peer_stop) begin
+        restart_q <= 1'b1;
       end
 
       if (!valid_i || flush) begin

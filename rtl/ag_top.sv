@@ -543,6 +543,7 @@ module ag_top
       .rx_beat_valid_i    (rx_beat_valid),
       .rx_beat_sof_i      (rx_beat_sof),
       .rx_flit_arrive_i   (rx_flit_arrive),
+      .rx_flit_mode_i     (rx_flit_mode),
       .rx_msg_valid_o     (rx_msg_valid),
       .rx_msg_o           (rx_msg),
       .rx_credit_valid_o  (rx_credit_valid),

@@ -346,6 +346,11 @@ module ag_train
         end else if (peer_restart || peer_retrain) begin
           enter_request = 1'b1;
           retrain_start = 1'b1;
+        end else if (!rx_flit_mode_i) begin
+          // in up the lanes leave flit mode only at the end of the peer's words
+          enter_request = 1'b1;
+          self_retrain  = 1'b1;
+          retrain_start = 1'b1;
         end
       end
       LS_REQUEST, LS_PATTERN, LS_RESULT, LS_ALIGN, LS_PING, LS_LINKUP: begin

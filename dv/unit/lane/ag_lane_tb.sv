@@ -778,18 +778,33 @@ module ag_lane_tb;
 
   // RECEIVE CHECK
   bit              rx_check_on;  // instance B locked in this phase
+  bit              stop_watch;  // check B through its drain as well
+  bit              link_gone;  // A's lanes or B's flit states have ended
+  bit              a_stopped;
+  longint unsigned zero_at;  // first cycle of zero on every lane of A after it stopped
+  bit              flit_mode_last;
+
+  // Once A stops, its lanes still send the words in their pipeline, which may hold beats that were never
+  // handed over. Those beats are cut and may arrive, but nothing made of A's zero words.
+  function automatic bit spill_beat();
+    if (!link_gone || !a_stopped) return 1'b0;
+    return zero_at == 0 || cycle <= zero_at + 64'(lane_delay) + 64'(arrive_to_beat) + 4;
+  endfunction
   bit              rx_flit_seen;
   longint unsigned arrive_at                                       [$];
   longint unsigned launch_at                                       [$];
 
   function automatic void receive_step();
     int nak_inside;
-    if (rst_ni && mode_b != LANE_OFF) begin
+    bit mode_before = flit_mode_last;
+    flit_mode_last = rx_flit_mode_b;
+    if (rst_ni && (mode_b != LANE_OFF || stop_watch)) begin
       if (tx_flit_launch_a) launch_at.push_back(cycle);
       if (rx_locked_b && (mode_b == LANE_ALIGN || mode_b == LANE_FLIT)) rx_check_on = 1'b1;
-      if (rx_check_on && !rx_locked_b) fail("rx_locked_o dropped while the lanes were steady");
+      if (rx_check_on && !rx_locked_b && !link_gone)
+        fail("rx_locked_o dropped while the lanes were steady");
       if (rx_flit_mode_b) rx_flit_seen = 1'b1;
-      if (rx_flit_seen && !rx_flit_mode_b) fail("rx_flit_mode_o dropped in flit mode");
+      if (rx_flit_seen && !rx_flit_mode_b && !link_gone) fail("rx_flit_mode_o dropped in flit mode");
 
       if (rx_flit_arrive_b) begin
         if (launch_at.size() == 0) begin
@@ -807,9 +822,10 @@ module ag_lane_tb;
       end
 
       if (rx_beat_valid_b) begin
-        if (!rx_flit_mode_b) fail("beat before rx_flit_mode_o");
+        // at the end of flit mode the last beat leaves in the cycle the mode falls
+        if (!rx_flit_mode_b && !(link_gone && mode_before)) fail("beat before rx_flit_mode_o");
         if (rx_expect_beat.size() == 0) begin
-          fail("beat received with none sent");
+          if (!spill_beat()) fail("beat received with none sent");
         end else begin
           if (rx_beat_b != rx_expect_beat[0])
             fail($sformatf(
@@ -878,6 +894,7 @@ module ag_lane_tb;
                rx_reverse
                ));
       end
+      if (a_stopped && zero_at == 0 && lane_tx_a == '0) zero_at = cycle;
     end
   endfunction
 
@@ -1311,6 +1328,67 @@ module ag_lane_tb;
     figures = $sformatf("errors_per_lane_min=%0d %s", lost_min, link_figures(lock_cycles));
   endtask
 
+  // A stops while B still takes flits, or B leaves the flit states first and A stops after a while. Beats
+  // made of A's off words, or marker errors on them, fail the receive check.
+  task automatic stop_phase(input width_e new_width, input bit b_first, input int unsigned a_more,
+                            output int unsigned drain_beats, output int unsigned end_at);
+    int unsigned     lock_cycles;
+    longint unsigned received_at_stop;
+    longint unsigned stop_at;
+    dead = random_dead(2);
+    random_skew(0, MaxSkew);
+    nak_pct  = 2;
+    hold_pct = 3;
+    link_phase(new_width, 1'b0, 2000, lock_cycles);
+    stop_watch = 1'b1;
+    received_at_stop = beats_received;
+    if (b_first) begin
+      link_gone = 1'b1;
+      mode_b <= LANE_OFF;
+      run(a_more);
+    end
+    nak_pct  = 0;
+    hold_pct = 0;
+    source_on = 1'b0;
+    mode_a <= LANE_OFF;
+    link_gone = 1'b1;
+    a_stopped = 1'b1;
+    zero_at = 0;
+    stop_at = cycle;
+    end_at = 0;
+    while (cycle - stop_at < 400) begin
+      @(posedge clk_i);
+      if (end_at == 0 && !rx_flit_mode_b) end_at = int'(cycle - stop_at);
+    end
+    drain_beats = int'(beats_received - received_at_stop);
+    if (!b_first) begin
+      if (rx_flit_mode_b || rx_locked_b)
+        fail($sformatf("B still in flit mode or locked 400 cycles after A stopped (%b, %b)", rx_flit_mode_b,
+                       rx_locked_b));
+      mode_b <= LANE_OFF;
+      run(100);
+    end else if (a_more < 48 && drain_beats == 0) begin
+      fail($sformatf("no beat taken in the %0d cycles A sent after B left flits", a_more));
+    end
+    for (int q = 0; q < NumLanes; q++)
+      if (marker_reported[q] != 0) fail($sformatf("%0d marker errors on lane %0d", marker_reported[q], q));
+    stop_watch = 1'b0;
+    link_gone  = 1'b0;
+    a_stopped  = 1'b0;
+  endtask
+
+  task automatic test_peer_stop(output string figures);
+    int unsigned beats[3];
+    int unsigned end_at[3];
+    am_interval <= 16'd64;
+    stop_phase(WIDTH_X16, 1'b0, 0, beats[0], end_at[0]);
+    stop_phase(WIDTH_X8, 1'b1, 8 + rand32() % 30, beats[1], end_at[1]);
+    stop_phase(WIDTH_X4, 1'b1, 200, beats[2], end_at[2]);
+    figures = $sformatf(
+        "beats_after_stop=%0d,%0d,%0d flit_mode_end=%0d,%0d,%0d", beats[0], beats[1], beats[2], end_at[0],
+        end_at[1], end_at[2]);
+  endtask
+
   // one training with wrong align markers, given as lanes and corrupted fields
   task automatic restart_phase(input width_e new_width, input logic reverse,
                                input int unsigned lane_count, input bit any_field,
@@ -1400,6 +1478,11 @@ module ag_lane_tb;
     loss_expected = 1'b0;
     restart_left = 0;
     restart_watch = 1'b0;
+    stop_watch = 1'b0;
+    link_gone = 1'b0;
+    a_stopped = 1'b0;
+    zero_at = 0;
+    flit_mode_last = 1'b0;
     restart_words = 0;
     restart_last_at = 0;
     restart_lock_at = 0;
@@ -1464,6 +1547,7 @@ module ag_lane_tb;
       "reset": test_reset(figures);
       "marker_loss": test_marker_loss(figures);
       "lock_restart": test_lock_restart(figures);
+      "peer_stop": test_peer_stop(figures);
       "delay": test_delay(figures);
       default: begin
         fail($sformatf("unknown test %s", test_name));
