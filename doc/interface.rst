@@ -1839,12 +1839,12 @@ Credit mirror
 The mirror registers show this die's mirror of the peer's two stores (see Classes, credits and ordering), per
 class and kind. Every field is zero after reset. A cold link-up loads them from the peer's advertisement: each
 ``free`` field takes the peer's reservation of its class and kind, each ``shared`` field becomes zero, and the
-pool fields take the peer's pools. From then on a message sent lowers ``free`` of its class by one for each
-credit it takes from the reservation, or raises ``shared`` and lowers the pool field of its kind for each
-shared one. A credit return raises the pool and lowers ``shared`` first, and raises ``free`` after. A warm
-retrain changes nothing. The fields follow the mirror one cycle late. With no message in flight and every
-message read out of the peer's stores, ``free`` equals the peer's ``HEAD_ACTIVEc`` or ``DATA_ACTIVEc``
-reservation, ``shared`` is zero and the pool fields equal the peer's ``POOL_ACTIVE``.
+pool fields take the peer's pools. From then on every credit taken lowers ``free`` of its class and kind by
+one when it comes from the reservation, or raises ``shared`` and lowers the pool field of its kind when it is
+a shared one. A credit return raises the pool and lowers ``shared`` first, and raises ``free`` after. A warm
+retrain does not load the mirror. With no message in flight and every message read out of the peer's stores,
+``free`` equals the peer's ``HEAD_ACTIVEc`` or ``DATA_ACTIVEc`` reservation, ``shared`` is zero and the pool
+fields equal the peer's ``POOL_ACTIVE``.
 
 .. list-table::
    :header-rows: 1

@@ -51,9 +51,10 @@ module ag_arb
     output msg_t                  rx_msg_o,
 
     // STATUS
-    output logic [CreditCountW-1:0] rxbuf_used_o,       // head store
-    output logic [CreditCountW-1:0] rxbuf_data_used_o,
-    output logic                    rxbuf_overflow_o
+    output logic           [CreditCountW-1:0] rxbuf_used_o,       // head store
+    output logic           [CreditCountW-1:0] rxbuf_data_used_o,
+    output logic                              rxbuf_overflow_o,
+    output credit_mirror_t                    mirror_o
 );
 
   `include "ag_assert.svh"
@@ -182,7 +183,8 @@ module ag_arb
       .adv_i     (peer_adv_i.head),
       .return_i  (head_return),
       .take_i    (head_take_all),
-      .eligible_o(head_ok)
+      .eligible_o(head_ok),
+      .mirror_o  (mirror_o.head)
   );
 
   ag_credit_tx u_data_credit (
@@ -192,7 +194,8 @@ module ag_arb
       .adv_i     (peer_adv_i.data),
       .return_i  (data_return),
       .take_i    (data_take_all),
-      .eligible_o(data_ok)
+      .eligible_o(data_ok),
+      .mirror_o  (mirror_o.data)
   );
 
   // CANDIDATES

@@ -11,7 +11,10 @@ module ag_credit_tx
 
     // CONSUMPTION
     input  logic [NumClasses-1:0] take_i,     // one credit of this class taken now
-    output logic [NumClasses-1:0] eligible_o  // a credit is available this cycle
+    output logic [NumClasses-1:0] eligible_o,  // a credit is available this cycle
+
+    // STATUS
+    output kind_mirror_t mirror_o
 );
 
   `include "ag_assert.svh"
@@ -176,6 +179,8 @@ module ag_credit_tx
       pool_free_q <= pool_free_d;
     end
   end
+
+  assign mirror_o = '{free: res_free_q, shared: shared_q, pool: pool_free_q};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

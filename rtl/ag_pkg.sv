@@ -323,6 +323,18 @@ package ag_pkg;
     kind_adv_t data;
   } credit_adv_t;
 
+  // SENDER'S MIRROR OF A FAR STORE
+  typedef struct packed {
+    credit_count_t [NumClasses-1:0] free;    // reserved credits not in use
+    credit_count_t [NumClasses-1:0] shared;  // shared entries held by the class
+    credit_count_t                  pool;    // shared entries free
+  } kind_mirror_t;
+
+  typedef struct packed {
+    kind_mirror_t head;
+    kind_mirror_t data;
+  } credit_mirror_t;
+
   localparam credit_count_t DefReserved = 9'd4;
   // a class alone at full rate at x16 on the longest wire, and half the rate of the others while one stalls
   localparam credit_count_t DefHeadCap = 9'd140;
@@ -395,6 +407,8 @@ package ag_pkg;
   localparam logic [11:0] RegPool = 12'h390;
   localparam logic [11:0] RegPoolActive = 12'h394;
   localparam logic [11:0] RegDataUsed = 12'h398;
+  localparam logic [11:0] RegMirror0 = 12'h400;  // class c at 0x400 + 8c: head, data
+  localparam logic [11:0] RegPoolMirror = 12'h448;
   localparam logic [11:0] RegId = 12'hFFC;
 
   localparam logic [31:0] IdValue = 32'h4147_0100;

@@ -44,6 +44,7 @@ module ag_regs
     output logic                       coh_en_o,
     input  logic [     RxBufAw:0]      rxbuf_used_i,
     input  logic [     RxBufAw:0]      rxbuf_data_used_i,
+    input  credit_mirror_t             credit_mirror_i,
     input  logic                       rxbuf_overflow_i,
     input  logic                       rx_locked_i,
     input  logic                       axi_down_i,
@@ -297,11 +298,15 @@ module ag_regs
   mbox_status_reg_t       mbox_word;
   credit_reg_t            pool_word;
   credit_reg_t            pool_active_word;
+  credit_reg_t            mirror_word;
+  credit_reg_t            pool_mirror_word;
   logic             [3:0] class_sel;
+  logic             [3:0] mirror_sel;
   logic             [4:0] lane_sel;
 
   assign class_sel = 4'((paddr_i - RegCredit0) >> 4);
   assign lane_sel  = 5'((paddr_i - RegCntMarker0) >> 2);
+  assign mirror_sel = 4'((paddr_i - RegMirror0) >> 3);
 
   always_comb begin
     status_word                = '0;
@@ -329,6 +334,27 @@ module ag_regs
           default: '0
       };
   assign pool_active_word = '{reserved: adv_q.head.pool, cap: adv_q.data.pool, default: '0};
+
+  // mirror words keep the credit layout, free in the low field and shared in the high one
+  assign pool_mirror_word = '{
+          reserved: credit_mirror_i.head.pool,
+          cap: credit_mirror_i.data.pool,
+          default: '0
+      };
+
+  always_comb begin
+    class_counts_t free_src;
+    class_counts_t shared_src;
+    free_src    = paddr_i[2] ? credit_mirror_i.data.free : credit_mirror_i.head.free;
+    shared_src  = paddr_i[2] ? credit_mirror_i.data.shared : credit_mirror_i.head.shared;
+    mirror_word = '0;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (mirror_sel == 4'(c)) begin
+        mirror_word.reserved = free_src[c];
+        mirror_word.cap      = shared_src[c];
+      end
+    end
+  end
 
   always_comb begin
     class_counts_t reserved_src;
@@ -390,6 +416,7 @@ module ag_regs
       RegPool:             rd_data = pool_word;
       RegPoolActive:       rd_data = pool_active_word;
       RegDataUsed:         rd_data = 32'(rxbuf_data_used_i);
+      RegPoolMirror:       rd_data = pool_mirror_word;
       RegCntCrc:           rd_data = cnt_q[CntCrc];
       RegCntRetrain:       rd_data = cnt_q[CntRetrain];
       RegCntTrainFail:     rd_data = cnt_q[CntTrainFail];
@@ -417,6 +444,9 @@ module ag_regs
         if (paddr_i >= RegCredit0 && paddr_i <= RegCredit0 + 12'(16 * NumClasses - 4)
             && paddr_i[1:0] == 2'b00) begin
           rd_data = credit_word;
+        end else if (paddr_i >= RegMirror0 && paddr_i <= RegMirror0 + 12'(8 * NumClasses - 4)
+                     && paddr_i[1:0] == 2'b00) begin
+          rd_data = mirror_word;
         end else if (paddr_i >= RegCntMarker0 && paddr_i <= RegCntMarker0 + 12'(4 * (NumLanes - 1))
                      && paddr_i[1:0] == 2'b00) begin
           rd_data = 32'(marker_cnt_q[lane_sel]);

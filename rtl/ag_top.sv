@@ -298,6 +298,7 @@ module ag_top
   link_credit_msg_t                                 rx_link;
   logic             [      RxBufAw:0]               rxbuf_used;
   logic             [      RxBufAw:0]               rxbuf_data_used;
+  credit_mirror_t                                   credit_mirror;
   logic                                             rxbuf_overflow;
 
   // PROTOCOL LAYER
@@ -355,6 +356,7 @@ module ag_top
       .coh_en_o            (coh_en),
       .rxbuf_used_i        (rxbuf_used),
       .rxbuf_data_used_i   (rxbuf_data_used),
+      .credit_mirror_i     (credit_mirror),
       .rxbuf_overflow_i    (rxbuf_overflow),
       .rx_locked_i         (rx_locked),
       .axi_down_i          (axi_down),
@@ -620,6 +622,7 @@ module ag_top
       .rx_msg_o          (class_rx_msg),
       .rxbuf_used_o      (rxbuf_used),
       .rxbuf_data_used_o (rxbuf_data_used),
+      .mirror_o          (credit_mirror),
       .rxbuf_overflow_o  (rxbuf_overflow)
   );
 

@@ -56,6 +56,9 @@
 #define AG_REG_POOL             0x390u
 #define AG_REG_POOL_ACTIVE      0x394u
 #define AG_REG_DATA_USED        0x398u
+#define AG_REG_HEAD_MIRROR(c)   (0x400u + 8u * (uint32_t)(c))
+#define AG_REG_DATA_MIRROR(c)   (0x404u + 8u * (uint32_t)(c))
+#define AG_REG_POOL_MIRROR      0x448u
 #define AG_REG_ID               0xFFCu
 
 #define AG_NUM_CLASSES          9u
@@ -158,6 +161,14 @@
 #define AG_POOL_DATA_SHIFT      16u
 #define AG_POOL_DATA_MASK       (0x1FFu << 16)
 #define AG_DATA_CLASSES         0x1EAu
+
+/* HEAD_MIRROR(c), DATA_MIRROR(c) and POOL_MIRROR show the mirror of the peer's stores, read only */
+#define AG_MIRROR_FREE_MASK     0x1FFu
+#define AG_MIRROR_SHARED_SHIFT  16u
+#define AG_MIRROR_SHARED_MASK   (0x1FFu << 16)
+#define AG_POOL_MIRROR_HEAD_MASK  0x1FFu
+#define AG_POOL_MIRROR_DATA_SHIFT 16u
+#define AG_POOL_MIRROR_DATA_MASK  (0x1FFu << 16)
 
 /* MBOX_STATUS */
 #define AG_MBOX_RX_VALID        (1u << 0)
