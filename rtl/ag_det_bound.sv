@@ -16,10 +16,13 @@ module ag_det_bound
     output logic [  DetDrainW-1:0] tx_drain_o,
 
     // SENDING PATH, FOR THE DRAIN CHECK
-    input logic       det_accept_i,  // flagged beat accepted
+    input logic cold_start_i,
+    input logic det_accept_i,  // flagged beat accepted
+    input logic [31:0] det_due_i,  // its due time
     input logic [1:0] det_launch_i,  // flagged beats in the new payload flit launched now
-    input logic       tx_new_ok_i,   // no replay holds new payload flits back
-    input logic       nak_sent_i
+    input logic [1:0][31:0] det_due_launch_i,  // their due times in acceptance order
+    input logic tx_new_ok_i,  // no replay holds new payload flits back
+    input logic nak_sent_i
 );
 
   `include "ag_assert.svh"
@@ -79,59 +82,126 @@ module ag_det_bound
 
   // DRAIN CHECK
   // Every flagged beat must launch within the drain bound of its acceptance, with one cycle more for each
-  // nak word beyond the first. Beats accepted before a replay or a link drop are forgiven.
+  // nak word beyond the first. Each launch finds its own beat by the due time. Beats accepted before a replay
+  // or a link drop are forgiven, and they leave the list when a later beat launches, because flagged beats
+  // launch in acceptance order or not at all.
 `ifndef SYNTHESIS
-  localparam int unsigned CheckDepth = 8;
-  localparam int unsigned CheckCountW = 4;
+  localparam int unsigned CheckDepth = 16;
+
+  typedef struct packed {
+    logic [31:0] due;
+    logic [31:0] accept_at;
+    logic [7:0]  naks_at;
+    logic        forgiven;
+  } entry_t;
 
   logic [31:0] now_q;
   logic [7:0] naks_q;
-  logic [CheckDepth-1:0][31:0] accept_at_q;
-  logic [CheckDepth-1:0][7:0] naks_at_q;
-  logic [CheckCountW-1:0] pending_q;
-  logic [CheckCountW-1:0] pops;
-  logic [CheckCountW-1:0] left;
-  logic [31:0] oldest_age;
-  logic [7:0] oldest_naks;
-  logic [31:0] allowed;
+  entry_t [CheckDepth-1:0] entry_q;
+  entry_t [CheckDepth-1:0] entry_d;
+  int unsigned pending_q;
+  int unsigned pending_d;
+  logic forgive;
+  logic launch_unmatched;
+  logic launch_late;
+  logic oldest_late;
+  logic overflow;
 
-  assign pops = (CheckCountW'(det_launch_i) > pending_q) ? pending_q : CheckCountW'(det_launch_i);
-  assign left = pending_q - pops;
-  assign oldest_age = now_q - accept_at_q[0];
-  assign oldest_naks = naks_q - naks_at_q[0];
-  assign allowed = 32'(tx_drain_q) + ((oldest_naks > 8'd1) ? 32'(oldest_naks) - 1 : 0);
+  function automatic logic [31:0] allowed(input logic [7:0] naks_at);
+    logic [7:0] naks;
+    naks = naks_q - naks_at;
+    return 32'(tx_drain_q) + ((naks > 8'd1) ? 32'(naks) - 1 : 0);
+  endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_q       <= '0;
-      naks_q      <= '0;
-      pending_q   <= '0;
-      accept_at_q <= '0;
-      naks_at_q   <= '0;
-    end else begin
-      now_q  <= now_q + 1;
-      naks_q <= naks_q + 8'(nak_sent_i);
-      if (!link_up_i || !tx_new_ok_i) begin
-        pending_q <= '0;
-      end else begin
-        for (int unsigned i = 0; i < CheckDepth; i++) begin
-          if (i + 32'(pops) < CheckDepth) begin
-            accept_at_q[i] <= accept_at_q[i+32'(pops)];
-            naks_at_q[i]   <= naks_at_q[i+32'(pops)];
+  assign forgive = !link_up_i || !tx_new_ok_i;
+
+  always_comb begin
+    int unsigned match;
+    match = CheckDepth;
+    entry_d = entry_q;
+    pending_d = pending_q;
+    launch_unmatched = 1'b0;
+    launch_late = 1'b0;
+    overflow = 1'b0;
+
+    // launches, oldest first, each removing its beat and the forgiven beats before it
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (32'(det_launch_i) > j) begin
+        match = CheckDepth;
+        for (int unsigned i = CheckDepth; i > 0; i--) begin
+          if ((i - 1 < pending_d) && (entry_d[i-1].due == det_due_launch_i[j])) begin
+            match = i - 1;
           end
         end
-        if (det_accept_i && (32'(left) < CheckDepth)) begin
-          accept_at_q[left] <= now_q;
-          naks_at_q[left]   <= naks_q;
+        if (match == CheckDepth) begin
+          launch_unmatched = 1'b1;
+        end else begin
+          if (!entry_d[match].forgiven && (now_q - entry_d[match].accept_at > allowed(
+                  entry_d[match].naks_at
+              ))) begin
+            launch_late = 1'b1;
+          end
+          for (int unsigned i = 0; i < CheckDepth; i++) begin
+            entry_d[i] = (i + match + 1 < CheckDepth) ? entry_d[i+match+1] : '0;
+          end
+          pending_d = pending_d - (match + 1);
         end
-        pending_q <= left + CheckCountW'(det_accept_i);
+      end
+    end
+
+    if (forgive) begin
+      for (int unsigned i = 0; i < CheckDepth; i++) begin
+        entry_d[i].forgiven = 1'b1;
+      end
+    end
+
+    if (det_accept_i && (pending_d < CheckDepth)) begin
+      entry_d[pending_d] = '{
+          due: det_due_i,
+          accept_at: now_q,
+          naks_at: naks_q,
+          forgiven: forgive
+      };
+      pending_d++;
+    end else if (det_accept_i) begin
+      overflow = 1'b1;
+    end
+
+    // a cold link-up drops every beat not yet launched
+    if (cold_start_i) begin
+      entry_d   = '0;
+      pending_d = 0;
+    end
+  end
+
+  // The forgiven beats come first, so the first one that is not forgiven is the oldest to check.
+  always_comb begin
+    oldest_late = 1'b0;
+    for (int unsigned i = CheckDepth; i > 0; i--) begin
+      if ((i - 1 < pending_q) && !entry_q[i-1].forgiven) begin
+        oldest_late = (now_q - entry_q[i-1].accept_at > allowed(entry_q[i-1].naks_at));
       end
     end
   end
 
-  `AG_ASSERT(FlaggedLaunchInBound, pending_q != '0 |-> oldest_age <= allowed)
-  `AG_ASSERT(CheckNoOverflow, pending_q < CheckCountW'(CheckDepth))
-  `AG_COVER(FlaggedLaunchAtBound, pending_q != '0 && pops != '0 && oldest_age == allowed)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      naks_q    <= '0;
+      entry_q   <= '0;
+      pending_q <= 0;
+    end else begin
+      now_q     <= now_q + 1;
+      naks_q    <= naks_q + 8'(nak_sent_i);
+      entry_q   <= entry_d;
+      pending_q <= pending_d;
+    end
+  end
+
+  `AG_ASSERT(FlaggedLaunchInBound, !oldest_late && !launch_late)
+  `AG_ASSERT(FlaggedLaunchHasBeat, !launch_unmatched)
+  `AG_ASSERT(CheckNoOverflow, !overflow)
+  `AG_COVER(FlaggedLaunchForgiven, det_launch_i != '0 && entry_q[0].forgiven && pending_q != 0)
 `endif
 
 endmodule

@@ -88,6 +88,7 @@ module ag_flit
     output logic det_slot_o,  // a stream beat accepted next cycle joins the next flit
     output logic det_plain_o,  // an unflagged stream message is in the packer
     output logic [1:0] det_launch_o,  // flagged beats in the new payload flit launched now
+    output logic [1:0][31:0] det_launch_due_o,
     output logic tx_new_ok_o  // no replay or drop walk holds new payload flits back
 );
 
@@ -204,7 +205,8 @@ module ag_flit
       .tx_flit_launch_i  (tx_flit_launch_i),
       .tx_nak_hold_o     (tx_nak_hold_o),
       .to_choice_o       (to_choice),
-      .flagged_launch_o  (det_launch_o)
+      .flagged_launch_o  (det_launch_o),
+      .flagged_due_o     (det_launch_due_o)
   );
 
   // STREAM WINDOW

@@ -54,7 +54,8 @@ module ag_flit_send
 
     // DETERMINISTIC STREAM
     output logic [4:0] to_choice_o,  // cycles to the next flit choice as known now, 0 when overdue
-    output logic [1:0] flagged_launch_o  // flagged stream beats in the new payload flit launched now
+    output logic [1:0] flagged_launch_o,  // flagged stream beats in the new payload flit launched now
+    output logic [1:0][31:0] flagged_due_o  // their due times in slot order, for the drain check
 );
 
   `include "ag_assert.svh"
@@ -491,6 +492,56 @@ module ag_flit_send
   end
 
   assign flagged_launch_o = launch_sof_q[LaneTxLat-1] ? launch_flagged_q[LaneTxLat-1] : '0;
+
+  // DUE TIMES OF FLAGGED BEATS
+  // They follow the flagged counts down the same stages. Only the drain check in simulation reads them, so
+  // synthesis drives zero.
+`ifndef SYNTHESIS
+  logic [1:0][31:0] pack_due;
+  logic [1:0][31:0] stage_due_q;
+  logic [1:0][31:0] beat_due_q;
+  logic [LaneTxLat-1:0][1:0][31:0] launch_due_q;
+
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    stream_msg_t head;  // the head slot alone
+    // verilator lint_on UNUSEDSIGNAL
+    int unsigned found;
+    pack_due = '0;
+    found    = 0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      head = stream_msg_t'(MsgW'(pack_slots_i[s]));
+      if ((pack_map_i[s] == SLOT_HEAD) && (head.head.cls == ClassW'(CLS_STREAM)) && head.det) begin
+        if (found < 2) begin
+          pack_due[found] = head.due;
+        end
+        found++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_due_q  <= '0;
+      beat_due_q   <= '0;
+      launch_due_q <= '0;
+    end else begin
+      if ((refresh && (store_left_q <= 3'd1)) || decide) begin
+        stage_due_q <= pack_due;
+      end
+      if (!refresh && accept && (beat_idx_q == 2'd3)) begin
+        beat_due_q <= stage_due_q;
+      end
+      if (!refresh) begin
+        launch_due_q <= {launch_due_q[LaneTxLat-2:0], beat_due_q};
+      end
+    end
+  end
+
+  assign flagged_due_o = launch_due_q[LaneTxLat-1];
+`else
+  assign flagged_due_o = '0;
+`endif
 
   // NEXT CHOICE
   // At a choice the next one is a flit time away, one cycle more when a marker goes ahead of the flit just

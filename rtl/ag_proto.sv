@@ -52,6 +52,7 @@ module ag_proto
     input  logic     [StreamBankW-1:0] det_bank_i,
     input  logic                       det_plain_i,
     output logic                       det_accept_o,
+    output logic     [           31:0] det_due_o,
 
     // AXI4 SUBORDINATE (local manager to far die)
     input  logic         s_axi_awvalid_i,
@@ -372,6 +373,7 @@ module ag_proto
       .det_bank_i     (det_bank_i),
       .det_plain_i    (det_plain_i),
       .det_accept_o   (det_accept_o),
+      .det_due_o      (det_due_o),
       .drop_o         (stream_drop_o),
       .abort_o        (stream_abort_o),
       .late_o         (stream_late_o)

@@ -54,6 +54,7 @@ module ag_stream
     input logic [StreamBankW-1:0] det_bank_i,  // stream credits held by the arbiter
     input logic det_plain_i,  // an unflagged beat is past the queue
     output logic det_accept_o,  // flagged beat accepted
+    output logic [31:0] det_due_o,  // its due time
 
     // EVENTS
     output logic [DropW-1:0] drop_o,   // input beats dropped this cycle
@@ -100,6 +101,7 @@ module ag_stream
   end
 
   assign det_accept_o = tx_push && det_cfg_i.det_mode;
+  assign det_due_o    = tx_new.due;
 
   ag_msg_fifo #(
       .Width(MsgW),

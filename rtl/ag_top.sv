@@ -211,6 +211,8 @@ module ag_top
   logic                                             det_slot;
   logic                                             det_plain;
   logic                                             det_accept;
+  logic             [           31:0]               det_due;
+  logic             [            1:0][        31:0] det_launch_due;
   logic             [            1:0]               det_launch;
   logic                                             tx_new_ok;
 
@@ -566,22 +568,26 @@ module ag_top
       .det_slot_o         (det_slot),
       .det_plain_o        (det_plain),
       .det_launch_o       (det_launch),
+      .det_launch_due_o   (det_launch_due),
       .tx_new_ok_o        (tx_new_ok)
   );
 
   ag_det_bound u_det_bound (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .link_up_i    (train_status.up),
-      .width_i      (width),
-      .one_way_i    (train_status.one_way),
-      .rtt_odd_i    (train_status.rtt[0]),
-      .trained_min_o(trained_min),
-      .tx_drain_o   (tx_drain),
-      .det_accept_i (det_accept),
-      .det_launch_i (det_launch),
-      .tx_new_ok_i  (tx_new_ok),
-      .nak_sent_i   (tx_nak_sent)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .link_up_i       (train_status.up),
+      .width_i         (width),
+      .one_way_i       (train_status.one_way),
+      .rtt_odd_i       (train_status.rtt[0]),
+      .trained_min_o   (trained_min),
+      .tx_drain_o      (tx_drain),
+      .cold_start_i    (cold_start),
+      .det_accept_i    (det_accept),
+      .det_due_i       (det_due),
+      .det_launch_i    (det_launch),
+      .det_due_launch_i(det_launch_due),
+      .tx_new_ok_i     (tx_new_ok),
+      .nak_sent_i      (tx_nak_sent)
   );
 
   ag_arb u_arb (
@@ -670,6 +676,7 @@ module ag_top
       .det_bank_i           (stream_bank),
       .det_plain_i          (det_plain || stream_staged),
       .det_accept_o         (det_accept),
+      .det_due_o            (det_due),
       .axi_en_i             (axi_en),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
