@@ -17,7 +17,7 @@ MAKEFLAGS += -k
 endif
 
 .PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean \
-	ci-times FORCE
+	ci-times drain-check FORCE
 
 all: lint elab test
 
@@ -109,6 +109,13 @@ mutants-ci: $(call mutant_order,$(MUTANT_CI_ROWS))
 
 mutants: $(call mutant_order,$(MUTANT_ROWS))
 	@BUILD=$(BUILD) bash dv/mutants/run.sh --summary $(MUTANT_ROWS)
+
+# A late launch of flagged stream beats planted in a copy must be caught by the drain assertion of
+# ag_det_bound (outside CI)
+DRAIN_TEST := det_min_x16:411
+
+drain-check: $(call tb_result,$(DRAIN_TEST))
+	@BUILD=$(BUILD) JOBS=$(JOBS) DRAIN_TEST=$(DRAIN_TEST) bash dv/mutants/drain_check.sh
 
 # SYNTHESIS (outside CI, needs OpenROAD-flow-scripts in FLOW_HOME)
 SYN_CORES ?= 4

@@ -196,6 +196,21 @@ during the drain, so ``STATUS.locked`` still falls when the flit states end. Any
 during a drain ends it. The receive side then passes through off for one cycle, so the alignment restarts, and
 its outputs are held low for eight cycles while the old words leave the pipeline.
 
+A peer that stops sends zero on every lane. ``ag_lane_destripe`` checks the unmapped words after lock, and the
+first cycle with zero on every active lane is taken as the end of the peer's words. That word is not passed on
+as data, and the cycle after it restarts the destriper as a wrong marker before lock would, which drops the lock
+and the flit mode and restarts the deskew. Nothing after the peer's last word can then become a beat, a nak
+word, a marker error or a loss of markers, during a drain or while this die is still up. ``ag_flit_recv`` sees
+the flit mode fall and, one cycle later so that a last beat in the falling cycle is still taken, closes a flit
+that is still open without counting it and frees its buffer. The same happens when a drain ends with a flit
+open. In up, ``ag_train`` retrains when the flit mode falls, which there only happens at the end of the peer's
+words, so a peer that resets or stops is still seen as a lost link without any error counted. A peer's
+retrain message that arrives in the same cycle wins, and the retrain is then the peer's.
+
+The zero test is 16 compares of 32 bits and an AND in front of the data flag of the control stage. Data words
+are scrambled, so a peer that still sends gives an all-zero cycle only when its payload equals the scrambler
+output on every active lane in that cycle. That flit is lost to a warm retrain and resent by replay.
+
 The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
 is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
 The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
@@ -1208,6 +1223,10 @@ in the cycles allowed by the specification, so live credit state never changes. 
 16-bit marker counters saturate and clear on any write, and an event in the clear cycle is kept. The sticky
 error and interrupt bits take set-over-clear priority, and ``irq_o`` is registered from them.
 
+The mirror registers read the state flops of the two ``ag_credit_tx`` instances in ``ag_arb`` (free
+reservations, shared use per class, free pool) through the read mux, with no copy in ``ag_regs``. The path is
+flop to flop, from ``ag_arb`` into the sampled read data.
+
 ``ag_sideband`` owns the pins. Its transmit register loads only when empty, training first and the mailbox
 second, so the pins' ready never reaches ``ag_train``. The CRC-8 is computed on the load path by an unrolled
 function. The register empties one cycle after a transfer, so at most one message leaves every two cycles,
@@ -1447,10 +1466,15 @@ round trip and r = 0. We keep r on both dies. ``TRAINED_MIN`` is loaded at link-
 ``CTRL.time_master`` can be written at any time, and the term costs the master one cycle only on a link whose
 directions differ by an odd number of cycles.
 
-The bound is checked in every top-level test. ``ag_det_bound`` holds, for simulation only, the acceptance cycle
-of every flagged beat that has not launched, and asserts that none gets older than the drain bound, one cycle
-more for each nak word after the first. Beats accepted before a replay or a link drop are dropped from the
-check.
+The bound is checked in every top-level test. ``ag_det_bound`` holds, for simulation only, the due time and
+the acceptance cycle of every flagged beat that has not launched, and asserts that none gets older than the
+drain bound, one cycle more for each nak word after the first. ``ag_flit_send`` carries the due times of the
+flagged beats of each new payload flit down to its launch (only outside synthesis), and each launched beat
+finds its own entry by its due time, so a beat left over from before a retrain cannot stand in for a later
+one. Beats accepted before a replay or a link drop are forgiven but kept, and they leave the list when a later
+beat launches, because flagged beats launch in acceptance order or not at all. A cold link-up empties the list
+with the queues. A launch without an entry is an error of its own. ``make drain-check`` plants a launch one
+flit time late in a copy of the tree and passes only when ``det_min_x16`` then fails on this assertion first.
 
 With ``DetReleaseLat`` at 4, ``TRAINED_MIN`` is D + r + 20 at x16, D + r + 26 at x8 and D + r + 38 at x4. The
 PHY model gives D of about the wire delay plus 10 cycles, so a ``DET_N`` of 64 is reached up to D + r = 44 at

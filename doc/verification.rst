@@ -908,6 +908,14 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
        on and at most two right markers between them, first in the count on one lane, then in the count, the
        lane field or the whole word on one or both of two lanes. ``rx_locked_o`` must stay low until three
        right markers have passed the wire and rise within 112 cycles of the last wrong one
+   * - ``lane_peer_stop``
+     - 24, 25
+     - three trainings, marker interval 64, each ending differently: A stops while B stays in flit mode for 400
+       cycles (x16), B starts its 64-cycle drain 8 to 37 cycles before A stops (x8), and B's drain ends 136
+       cycles before A stops (x4). The receive check stays on through the drain. Every beat must be one that A
+       sent, apart from beats already in A's transmit pipeline when it stopped, which may arrive until the
+       first of A's zero words would. No marker error, the drain must take beats in the second case, and B's
+       flit mode and lock must fall in the first
 
 Link tests print the lock time, beats and flits received, markers, naks (requested, sent, received), nak
 latency, launch-to-arrival delay, beat latency, the shortest notice lead and the marker gaps.
