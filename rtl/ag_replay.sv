@@ -1,49 +1,53 @@
 // Go-back-N replay: sequence numbers, replay buffer, ack and nak handling and the receive sequence.
 module ag_replay
   import ag_pkg::*;
-(
+#(
+    parameter int unsigned SeqWidth  = SeqW,
+    parameter int unsigned Window    = 32,  // a power of two below half the sequence range
+    parameter int unsigned BeatWidth = BeatW
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // LINK STATE AND CONFIGURATION
-    input logic            up_flag_i,
-    input logic            link_up_i,
-    input logic            cold_start_i,
-    input logic [SeqW-1:0] peer_expected_seq_i,
-    input logic [    15:0] rtt_i,
-    input logic [    15:0] replay_timeout_i,
-    input logic [     7:0] replay_limit_i,
-    input logic [    15:0] nak_timer_i,
+    input logic                up_flag_i,
+    input logic                link_up_i,
+    input logic                cold_start_i,
+    input logic [SeqWidth-1:0] peer_expected_seq_i,
+    input logic [        15:0] rtt_i,
+    input logic [        15:0] replay_timeout_i,
+    input logic [         7:0] replay_limit_i,
+    input logic [        15:0] nak_timer_i,
 
     // SEND PATH
-    output logic      [ SeqW-1:0] tx_next_seq_o,
-    output logic      [ SeqW-1:0] tx_idle_seq_o,
-    output logic                  tx_new_ok_o,
-    input  logic                  tx_new_take_i,
-    input  logic      [      1:0] tx_new_stream_i,
-    input  logic      [      3:0] tx_new_coh_i,
-    input  logic                  store_valid_i,
-    input  logic      [      1:0] store_beat_i,
-    input  logic      [BeatW-1:0] store_data_i,
-    output logic                  replay_valid_o,
-    output logic      [FlitW-1:0] replay_flit_o,
-    input  logic                  replay_take_i,
-    output ack_kind_e             ack_kind_o,
-    output logic      [ SeqW-1:0] ack_seq_o,
+    output logic      [           SeqWidth-1:0] tx_next_seq_o,
+    output logic      [           SeqWidth-1:0] tx_idle_seq_o,
+    output logic                                tx_new_ok_o,
+    input  logic                                tx_new_take_i,
+    input  logic      [                    1:0] tx_new_stream_i,
+    input  logic      [                    3:0] tx_new_coh_i,
+    input  logic                                store_valid_i,
+    input  logic      [                    1:0] store_beat_i,
+    input  logic      [          BeatWidth-1:0] store_data_i,
+    output logic                                replay_valid_o,
+    output logic      [FlitBeats*BeatWidth-1:0] replay_flit_o,
+    input  logic                                replay_take_i,
+    output ack_kind_e                           ack_kind_o,
+    output logic      [           SeqWidth-1:0] ack_seq_o,
 
     // DEFRAMER
-    output logic      [SeqW-1:0] rx_expected_seq_o,
-    input  logic                 rx_hdr_valid_i,
-    input  logic                 rx_ack_valid_i,  // any good flit with the up flag
-    input  flit_hdr_t            rx_hdr_i,
+    output logic      [SeqWidth-1:0] rx_expected_seq_o,
+    input  logic                     rx_hdr_valid_i,
+    input  logic                     rx_ack_valid_i,     // any good flit with the up flag
+    input  flit_hdr_t                rx_hdr_i,
 
     // LANES
-    input  logic            rx_nak_valid_i,
-    input  logic [SeqW-1:0] rx_nak_seq_i,
-    output logic            tx_nak_req_o,
-    output logic            tx_nak_cancel_o,
-    output logic [SeqW-1:0] tx_nak_seq_o,
-    input  logic            tx_nak_sent_i,
+    input  logic                rx_nak_valid_i,
+    input  logic [SeqWidth-1:0] rx_nak_seq_i,
+    output logic                tx_nak_req_o,
+    output logic                tx_nak_cancel_o,
+    output logic [SeqWidth-1:0] tx_nak_seq_o,
+    input  logic                tx_nak_sent_i,
 
     // EVENTS
     output logic       retrain_o,
@@ -56,8 +60,7 @@ module ag_replay
 
   `include "ag_assert.svh"
 
-  localparam int unsigned Window = 32;
-  localparam int unsigned SlotIdxW = 5;  // replay buffer slot, low bits of the sequence
+  localparam int unsigned SlotIdxW = $clog2(Window);  // slot, low bits of the sequence
   localparam int unsigned RamAw = SlotIdxW + 2;
   localparam int unsigned GuardW = 17;
 
@@ -66,37 +69,37 @@ module ag_replay
   logic link_event;
 
   logic ev_link_q;  // IN stage, one register per source
-  logic [SeqW-1:0] ev_link_seq_q;
+  logic [SeqWidth-1:0] ev_link_seq_q;
   logic ev_nak_q;
-  logic [SeqW-1:0] ev_nak_seq_q;
+  logic [SeqWidth-1:0] ev_nak_seq_q;
   logic ev_hdr_q;
   logic ev_hdr_nak_q;
-  logic [SeqW-1:0] ev_hdr_seq_q;
+  logic [SeqWidth-1:0] ev_hdr_seq_q;
   logic hdr_new;
   logic hdr_held;
 
-  logic [SeqW-1:0] next_q;  // N
-  logic [SeqW-1:0] oldest_q;  // O
-  logic [SeqW-1:0] send_q;  // next flit to send
-  logic [SeqW-1:0] from_q;  // sequence of the last restart
+  logic [SeqWidth-1:0] next_q;  // N
+  logic [SeqWidth-1:0] oldest_q;  // O
+  logic [SeqWidth-1:0] send_q;  // next flit to send
+  logic [SeqWidth-1:0] from_q;  // sequence of the last restart
   logic [GuardW-1:0] guard_q;  // cycles left in which a nak for from_q is ignored
   logic [15:0] timer_q;
   logic [7:0] restarts_q;
 
   logic expire_q;
   logic k_valid;
-  logic [SeqW-1:0] k_seq;
+  logic [SeqWidth-1:0] k_seq;
   logic k_restart_req;
   logic k_guarded;
   logic k_timeout;
-  logic [SeqW-1:0] span;
-  logic [SeqW-1:0] k_dist;
+  logic [SeqWidth-1:0] span;
+  logic [SeqWidth-1:0] k_dist;
   logic k_in_window;
   logic retire;
   logic restart;
   logic replaying;
   logic take;
-  logic [SeqW-1:0] send_base;
+  logic [SeqWidth-1:0] send_base;
   logic ack_beyond;
   logic jump;
   logic over_limit;
@@ -106,7 +109,10 @@ module ag_replay
   logic retrain_q;
 
   // RECEIVE SIDE
-  ag_replay_rx u_rx (
+  ag_replay_rx #(
+      .SeqWidth(SeqWidth),
+      .Window  (Window)
+  ) u_rx (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .up_flag_i     (up_flag_i),
@@ -155,7 +161,7 @@ module ag_replay
       if (hdr_new || !hdr_held) begin
         ev_hdr_q     <= hdr_new && !cold_start_i;
         ev_hdr_nak_q <= rx_hdr_valid_i && (rx_hdr_i.ack_kind == ACK_NAK);
-        ev_hdr_seq_q <= rx_hdr_i.ack_seq;
+        ev_hdr_seq_q <= rx_hdr_i.ack_seq[SeqWidth-1:0];
       end else begin
         ev_hdr_q <= !cold_start_i;
       end
@@ -203,8 +209,8 @@ module ag_replay
   // One writer: a restart, else an ack that passes the next flit to send, else the take increment.
   assign replaying = (send_q != next_q);
   assign take = replay_take_i || tx_new_take_i;
-  assign send_base = send_q + SeqW'(take);
-  assign ack_beyond = retire && (k_dist > SeqW'(send_base - oldest_q));
+  assign send_base = send_q + SeqWidth'(take);
+  assign ack_beyond = retire && (k_dist > SeqWidth'(send_base - oldest_q));
   assign jump = restart || ack_beyond;
   assign over_limit = restart && (replay_limit_i != '0) && (restarts_q >= replay_limit_i);
 
@@ -294,7 +300,7 @@ module ag_replay
   logic [1:0] store_next_q;
   logic [2:0] fetch_ptr_q;  // beats of send_q, then 4 and 5 for the next flit
   logic [2:0] fetch_next;
-  logic [SeqW-1:0] fetch_seq;
+  logic [SeqWidth-1:0] fetch_seq;
   logic more_to_send;
   logic staged_q;
   logic issue;
@@ -302,22 +308,22 @@ module ag_replay
   logic [2:0] rd_ptr_q;  // relative to send_q as it is in the cycle the data arrives
   logic ram_en;
   logic [RamAw-1:0] ram_addr;
-  logic [BeatW-1:0] ram_rdata;
-  logic [FlitBeats-1:0][BeatW-1:0] stage_q;
-  logic [1:0][BeatW-1:0] early_q;
+  logic [BeatWidth-1:0] ram_rdata;
+  logic [FlitBeats-1:0][BeatWidth-1:0] stage_q;
+  logic [1:0][BeatWidth-1:0] early_q;
 
   // A read issued in the cycle of a jump is dropped with the fetch, so the jump is kept off the RAM inputs.
-  assign more_to_send = (SeqW'(send_q + 1'b1) != next_q);
+  assign more_to_send = (SeqWidth'(send_q + 1'b1) != next_q);
   assign issue = replaying && !store_valid_i && !cold_start_i &&
                  (!fetch_ptr_q[2] || (more_to_send && (fetch_ptr_q != 3'd6)));
-  assign fetch_seq = fetch_ptr_q[2] ? SeqW'(send_q + 1'b1) : send_q;
+  assign fetch_seq = fetch_ptr_q[2] ? SeqWidth'(send_q + 1'b1) : send_q;
   assign ram_en = store_valid_i || issue;
   assign ram_addr = store_valid_i ? {store_seq_q, store_beat_i} :
                                     {fetch_seq[SlotIdxW-1:0], fetch_ptr_q[1:0]};
 
   ag_ram_1p #(
       .Depth(FlitBeats * Window),
-      .Width(BeatW)
+      .Width(BeatWidth)
   ) u_ram (
       .clk_i  (clk_i),
       .en_i   (ram_en),
@@ -388,10 +394,29 @@ module ag_replay
   logic [Window-1:0][1:0] stream_count_q;
   logic [Window-1:0][3:0] coh_count_q;
   logic walk_q;
-  logic [SeqW-1:0] walk_ptr_q;
-  logic [SeqW-1:0] walk_end_q;
+  logic [SeqWidth-1:0] walk_ptr_q;
+  logic [SeqWidth-1:0] walk_end_q;
   logic [1:0] drop_stream_q;
   logic [3:0] drop_coh_q;
+  logic [3:0] last_ack_valid;
+  logic [3:0][SeqWidth-1:0] last_ack_seq;
+  logic [SeqWidth-1:0] walk_start;
+
+  // K never applies the acks still in the IN stage at a cold start or arriving in its cycle, and these can be
+  // the peer's last before it reset. The walk starts at the furthest of them inside the window, so the flits
+  // they acknowledge are not counted as dropped.
+  assign last_ack_valid = {ev_hdr_q, ev_nak_q, hdr_new, rx_nak_valid_i};
+  assign last_ack_seq = {ev_hdr_seq_q, ev_nak_seq_q, rx_hdr_i.ack_seq[SeqWidth-1:0], rx_nak_seq_i};
+
+  always_comb begin
+    walk_start = oldest_q;
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (last_ack_valid[i] && (SeqWidth'(last_ack_seq[i] - oldest_q) <= span) &&
+          (SeqWidth'(last_ack_seq[i] - oldest_q) > SeqWidth'(walk_start - oldest_q))) begin
+        walk_start = last_ack_seq[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (tx_new_take_i) begin
@@ -411,8 +436,8 @@ module ag_replay
       drop_stream_q <= '0;
       drop_coh_q    <= '0;
       if (cold_start_i) begin
-        walk_q     <= (next_q != oldest_q);
-        walk_ptr_q <= oldest_q;
+        walk_q     <= (next_q != walk_start);
+        walk_ptr_q <= walk_start;
         walk_end_q <= next_q;
       end else if (walk_q) begin
         drop_stream_q <= stream_count_q[walk_ptr_q[SlotIdxW-1:0]];
@@ -428,17 +453,19 @@ module ag_replay
 
   // New flits also wait while the link-up ack is on its way to K, so that the first payload flit after a warm
   // link-up is the one the peer expects.
-  assign tx_new_ok_o = !replaying && (span < SeqW'(Window)) && !walk_q && !link_event && !ev_link_q;
+  assign tx_new_ok_o = !replaying && (span < SeqWidth'(Window)) && !walk_q && !link_event && !ev_link_q;
 
   // ASSERTIONS
-  `AG_ASSERT(WindowBound, span <= SeqW'(Window))
-  `AG_ASSERT(SendInWindow, SeqW'(send_q - oldest_q) <= span)
+  `AG_ASSERT(WindowBound, span <= SeqWidth'(Window))
+  `AG_ASSERT(SendInWindow, SeqWidth'(send_q - oldest_q) <= span)
   `AG_ASSERT(NewOnlyWhenAllowed, tx_new_take_i |-> tx_new_ok_o)
+  `AG_ASSERT(SlotFreeAtTake, tx_new_take_i |-> span < SeqWidth'(Window))
+  `AG_ASSERT(ResentFlitIsNext, replay_take_i |-> replay_flit_o[SeqWidth-1:0] == send_q)
   `AG_ASSERT(ReplayTakeStaged, replay_take_i |-> staged_q && replaying)
   `AG_ASSERT(OneTake, !(replay_take_i && tx_new_take_i))
   `AG_ASSERT(NoTakeAtCold, cold_start_i |-> !tx_new_take_i && !replay_take_i)
   `AG_ASSERT(NakWordDownOnlyAcks, ev_nak_q && !up_flag_q |-> !restart)
-  `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqW'(fetch_seq - oldest_q) < span)
+  `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqWidth'(fetch_seq - oldest_q) < span)
   `AG_ASSERT(TakeAfterFourReads, replay_take_i |-> fetch_ptr_q >= 3'd4)
   `AG_ASSERT(RamOnePort, !(store_valid_i && issue))
   `AG_ASSERT(StoreInOrder, store_valid_i |-> store_beat_i == store_next_q)
@@ -447,14 +474,15 @@ module ag_replay
   `AG_ASSERT(NoTakeWhileStoring, tx_new_take_i |-> !store_valid_i || store_beat_i == 2'd3)
   `AG_ASSERT_KNOWN(ValidKnown, {replay_valid_o, tx_new_ok_o, retrain_o})
   `AG_COVER(ReplayAcrossWrap, replay_take_i && (send_q == '1))
-  `AG_COVER(WindowFull, span == SeqW'(Window))
+  `AG_COVER(WindowFull, span == SeqWidth'(Window))
   `AG_COVER(RestartWhileStoring, restart && store_valid_i)
   `AG_COVER(AckPassesSend, ack_beyond && !restart)
   `AG_COVER(GuardedNak,
             k_in_window && k_guarded && k_restart_req && (guard_q != '0) && (from_q == k_seq))
-  `AG_COVER(StaleAck, k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) < SeqW'(Window)))
+  `AG_COVER(StaleAck,
+            k_valid && !k_in_window && (SeqWidth'(oldest_q - k_seq - 1'b1) < SeqWidth'(Window)))
   `AG_COVER(AckOutsideWindow,
-            k_valid && !k_in_window && (SeqW'(oldest_q - k_seq - 1'b1) >= SeqW'(Window)))
+            k_valid && !k_in_window && (SeqWidth'(oldest_q - k_seq - 1'b1) >= SeqWidth'(Window)))
   `AG_COVER(NakWordAckWhileDown, ev_nak_q && !up_flag_q && retire)
   `AG_COVER(HeaderHeld, hdr_held)
   `AG_COVER(HeldHeaderReplaced, hdr_held && hdr_new)

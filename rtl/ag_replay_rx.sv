@@ -1,7 +1,10 @@
 // Receive sequence of the replay protocol: expected sequence, nak state, nak timer and the ack fields.
 module ag_replay_rx
   import ag_pkg::*;
-(
+#(
+    parameter int unsigned SeqWidth = SeqW,
+    parameter int unsigned Window   = 32
+) (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        up_flag_i,
@@ -15,21 +18,19 @@ module ag_replay_rx
     // verilator lint_on UNUSEDSIGNAL
 
     // RESULTS
-    output logic      [SeqW-1:0] expected_seq_o,
-    output ack_kind_e            ack_kind_o,
-    output logic      [SeqW-1:0] ack_seq_o,
-    output logic                 nak_req_o,
-    output logic                 nak_cancel_o,
-    output logic      [SeqW-1:0] nak_seq_o,
-    input  logic                 nak_sent_i,
-    output logic                 cnt_nak_o
+    output logic      [SeqWidth-1:0] expected_seq_o,
+    output ack_kind_e                ack_kind_o,
+    output logic      [SeqWidth-1:0] ack_seq_o,
+    output logic                     nak_req_o,
+    output logic                     nak_cancel_o,
+    output logic      [SeqWidth-1:0] nak_seq_o,
+    input  logic                     nak_sent_i,
+    output logic                     cnt_nak_o
 );
 
   `include "ag_assert.svh"
 
-  localparam int unsigned Window = 32;
-
-  logic [SeqW-1:0] expected_q;
+  logic [SeqWidth-1:0] expected_q;
   logic naking_q;
   logic [15:0] timer_q;
   logic up_flag_q;
@@ -38,16 +39,18 @@ module ag_replay_rx
   logic sent_q;
   logic pending_q;  // a request may still be waiting in the lanes
 
-  logic [SeqW-1:0] ahead;
+  logic [SeqWidth-1:0] hdr_seq;
+  logic [SeqWidth-1:0] ahead;
   logic accept;
   logic gap;
   logic expiry;
   logic leave;
 
   // VERDICT
-  assign ahead  = hdr_i.seq - expected_q;
+  assign hdr_seq = hdr_i.seq[SeqWidth-1:0];
+  assign ahead  = hdr_seq - expected_q;
   assign accept = hdr_valid_i && (hdr_i.kind == FLIT_PAYLOAD) && (ahead == '0);
-  assign gap    = hdr_valid_i && (ahead != '0) && (SeqW'(ahead - 1'b1) < SeqW'(Window));
+  assign gap    = hdr_valid_i && (ahead != '0) && (SeqWidth'(ahead - 1'b1) < SeqWidth'(Window));
   assign expiry = naking_q && (timer_q >= nak_timer_i);
   assign leave  = cold_start_i || !up_flag_i || !up_flag_q;
 
@@ -113,7 +116,7 @@ module ag_replay_rx
   `AG_ASSERT(ExpectedMovesOnAccept, !$stable(expected_q) |-> $past(accept) || $past(cold_start_i))
   `AG_COVER(
       HeaderOutsideWindow,
-      hdr_valid_i && (ahead > SeqW'(Window)) && (SeqW'(expected_q - hdr_i.seq) > SeqW'(Window)))
+      hdr_valid_i && (ahead > SeqWidth'(Window)) && (SeqWidth'(expected_q - hdr_seq) > SeqWidth'(Window)))
   `AG_ASSERT_KNOWN(RequestKnown, {nak_req_o, nak_cancel_o})
   `AG_COVER(NakTimerResend, expiry && !leave && !accept)
   `AG_COVER(CancelSent, nak_cancel_o)

@@ -1134,6 +1134,93 @@ module ag_replay_tb;
     figures = $sformatf("dropped %s, resent at the warm link-up %0d", counts, count_resent(sent, acked));
   endtask
 
+  // The last acks before a peer reset can reach the unit in the two cycles up to the cold start: one held in the
+  // IN stage when the cold start comes, the other on the inputs in the cold start cycle itself. Each case
+  // counts the messages the walk reports against the flits from the furthest of those acks to N.
+  task automatic cold_after_acks(input bit early_hdr, input logic [SeqW-1:0] early_hdr_seq, input bit early_nak,
+                                 input logic [SeqW-1:0] early_nak_seq, input bit late_hdr,
+                                 input logic [SeqW-1:0] late_hdr_seq, output string counts);
+    flit_hdr_t hdr;
+    logic [SeqW-1:0] from;
+    int unsigned got_stream;
+    int unsigned got_coh;
+    int unsigned want_stream;
+    int unsigned want_coh;
+    reset_dut();
+    link_up();
+    send_en = 1;
+    new_en = 1;
+    wait_takes(14, 200);
+    new_en = 0;
+    tick(12);
+    peer_header(ACK_ACK, model_oldest + 8'd3);
+    tick(6);
+    send_en = 0;
+    up_flag_i = 1'b0;
+    link_up_i = 1'b0;
+    tick(4);
+
+    // cycle before the cold start
+    hdr = '0;
+    hdr.kind = FLIT_IDLE;
+    hdr.seq = rx_expected_seq_o;
+    hdr.ack_kind = ACK_ACK;
+    hdr.ack_seq = early_hdr_seq;
+    rx_hdr_i = hdr;
+    rx_hdr_valid_i = early_hdr;
+    rx_nak_seq_i = early_nak_seq;
+    rx_nak_valid_i = early_nak;
+    if (early_hdr) ack_model(early_hdr_seq);
+    if (early_nak) ack_model(early_nak_seq);
+    tick(1);
+
+    // cold start cycle
+    hdr.ack_seq = late_hdr_seq;
+    rx_hdr_i = hdr;
+    rx_hdr_valid_i = late_hdr;
+    rx_nak_valid_i = 1'b0;
+    if (late_hdr) ack_model(late_hdr_seq);
+    cold_start_i = 1'b1;
+    tick(1);
+    rx_hdr_valid_i = 1'b0;
+    cold_start_i = 1'b0;
+
+    want_stream = 0;
+    want_coh = 0;
+    from = model_oldest;
+    for (logic [SeqW-1:0] seq = from; seq != model_next; seq++) begin
+      want_stream += image_stream[seq];
+      want_coh += image_coh[seq];
+    end
+    got_stream = 0;
+    got_coh = 0;
+    repeat (40) begin
+      got_stream += int'(drop_stream_o);
+      got_coh += int'(drop_coh_o);
+      tick(1);
+    end
+    if (got_stream != want_stream || got_coh != want_coh)
+      fail($sformatf("acks up to the cold start reached %0d: dropped %0d stream and %0d coherence messages, flits %0d to %0d hold %0d and %0d",
+                     from, got_stream, got_coh, from, model_next - 8'd1, want_stream, want_coh));
+    counts = $sformatf("%0d/%0d of %0d/%0d", got_stream, got_coh, want_stream, want_coh);
+    model_next = '0;
+    model_oldest = '0;
+    for (int i = 0; i < 256; i++) image_valid[i] = 0;
+  endtask
+
+  task automatic test_cold_ack();
+    string counts[4];
+    // header in the IN stage
+    cold_after_acks(1, 8'd9, 0, 8'd0, 0, 8'd0, counts[0]);
+    // nak word and header together in the IN stage, the header further
+    cold_after_acks(1, 8'd11, 1, 8'd6, 0, 8'd0, counts[1]);
+    // nak word in the IN stage, a header behind it in the cold start cycle
+    cold_after_acks(0, 8'd0, 1, 8'd8, 1, 8'd5, counts[2]);
+    // header in the cold start cycle
+    cold_after_acks(0, 8'd0, 0, 8'd0, 1, 8'd12, counts[3]);
+    figures = $sformatf("dropped %s, %s, %s, %s", counts[0], counts[1], counts[2], counts[3]);
+  endtask
+
   // times a sequence was taken for resending after a cycle
   function automatic int unsigned count_resent(input longint unsigned from, input logic [SeqW-1:0] seq);
     int unsigned count;
@@ -1217,6 +1304,7 @@ module ag_replay_tb;
       "timeout_header": test_timeout_header();
       "back_to_back": test_back_to_back();
       "nak_after_down": test_nak_after_down();
+      "cold_ack":  test_cold_ack();
       default:     fail($sformatf("no test named %s", test_name));
     endcase
     tick(20);
