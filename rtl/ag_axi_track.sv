@@ -217,6 +217,39 @@ module ag_axi_track #(
   assign count_o     = count_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Acceptance stamps for the order checks, in simulation only.
+  longint unsigned accepted;
+  longint unsigned stamp[Depth];
+  logic older_of_id;  // a tracker of the freed one's ID was accepted before it
+  logic older_than_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted <= 0;
+    end else if (alloc_i) begin
+      accepted        <= accepted + 1;
+      stamp[free_idx] <= accepted;
+    end
+  end
+
+  always_comb begin
+    older_of_id     = 1'b0;
+    older_than_head = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_q[i] && (id_q[i] == id_q[resp_idx]) && (stamp[i] < stamp[resp_idx])) begin
+        older_of_id = 1'b1;
+      end
+      if (valid_q[i] && (stamp[i] < stamp[age_head_q])) begin
+        older_than_head = 1'b1;
+      end
+    end
+  end
+
+  `AG_ASSERT(FreedOldestOfId, resp_free |-> !older_of_id)
+  `AG_ASSERT(HeadOldest, count_q != '0 |-> !older_than_head)
+`endif
+  `AG_ASSERT(RoomMatchesCount, room_o == (count_q < CntW'(Depth)))
   `AG_ASSERT(AllocOnlyWithRoom, alloc_i |-> free_any)
   `AG_ASSERT(RespTracked, resp_i |-> resp_hit != '0)
   `AG_ASSERT(RespOneHit, resp_i |-> $onehot0(resp_hit))
