@@ -461,6 +461,7 @@ module ag_replay
   `AG_ASSERT(NewOnlyWhenAllowed, tx_new_take_i |-> tx_new_ok_o)
   `AG_ASSERT(SlotFreeAtTake, tx_new_take_i |-> span < SeqWidth'(Window))
   `AG_ASSERT(ResentFlitIsNext, replay_take_i |-> replay_flit_o[SeqWidth-1:0] == send_q)
+  `AG_ASSERT(ExpiryRestarts, expire_q && !ev_link_q && !ev_nak_q && !cold_start_i |-> restart)
   `AG_ASSERT(ReplayTakeStaged, replay_take_i |-> staged_q && replaying)
   `AG_ASSERT(OneTake, !(replay_take_i && tx_new_take_i))
   `AG_ASSERT(NoTakeAtCold, cold_start_i |-> !tx_new_take_i && !replay_take_i)
