@@ -1,0 +1,74 @@
+// Proof harness of ag_wrr: a requester that keeps requesting is granted within a bound of takes.
+module ag_fv_wrr #(
+    parameter int unsigned Num     = 9,
+    parameter int unsigned WeightW = 4
+) (
+    input logic                        clk_i,
+    input logic                        clear_i,
+    input logic [Num-1:0]              req_i,
+    input logic [Num-1:0][WeightW-1:0] weight_i,
+    input logic                        take_i
+);
+
+  // Takes by the others before the tracked requester's own take. A requester without picks left waits for
+  // the others to use theirs, at most 2^WeightW - 1 each, and then for one turn of the new round.
+  localparam int unsigned Bound = (Num - 1) * (2 ** WeightW);
+  localparam int unsigned WaitW = $clog2(Bound + 2);
+  localparam int unsigned PickW = (Num > 1) ? $clog2(Num) : 1;
+
+  typedef logic [WaitW-1:0] wait_t;
+
+  // RESET IN THE FIRST CYCLE
+  logic rst_ni = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_ni <= 1'b1;
+  end
+
+  // DESIGN
+  logic [Num-1:0] grant;
+
+  ag_wrr #(
+      .Num    (Num),
+      .WeightW(WeightW)
+  ) u_wrr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .req_i   (req_i),
+      .weight_i(weight_i),
+      .take_i  (take_i),
+      .grant_o (grant)
+  );
+
+  // TRACKED REQUESTER
+  (* anyconst *) logic [PickW-1:0] pick;
+  wait_t wait_q;
+  logic  took;
+  logic  took_other;
+
+  assign took       = take_i && grant[pick];
+  assign took_other = take_i && (grant != '0) && !grant[pick];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!req_i[pick] || took) begin
+      wait_q <= '0;
+    end else if (took_other) begin
+      wait_q <= wait_q + wait_t'(1);
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    assume (32'(pick) < Num);
+    if (rst_ni) begin
+      assert ((grant & (grant - 1'b1)) == '0);
+      assert ((grant & ~req_i) == '0);
+      assert ((req_i == '0) || (grant != '0));
+      assert (32'(wait_q) <= Bound);
+    end
+  end
+
+endmodule
