@@ -485,7 +485,10 @@ ag_replay
 the transmit side (sequence numbers, replay buffer, ack and nak processing, timeout, fetch of resent flits)
 and ``ag_replay_rx`` the receive side (expected sequence, nak state, nak timer). The replay buffer is one
 ``ag_ram_1p`` of 128 x 512 (eight ``fakeram7_128x64``), flit ``s`` at addresses ``{s[4:0], beat}``. It is
-written as new payload flits go out and read only while replaying, and a store always wins the port.
+written as new payload flits go out and read only while replaying, and a store always wins the port. The
+sequence width, the window and the beat width are parameters (8, 32 and 512 in the product), so that the
+formal proofs can run the same RTL at small sizes. The window must be a power of two below half the sequence
+range, so that a stale ack can never be taken for one inside the window.
 
 Ports
 ~~~~~
@@ -643,7 +646,10 @@ We kept the one-port ``ag_ram_1p`` of 128 x 512. A second port would not help, b
 alone fill a flit time at x16, and a 1,024-bit read would need a 64-word macro, which the wrapper does not
 map. The early registers add 1,024 flops without reset.
 
-A cold start copies O and N into the drop walk and clears the state. The walk then gives the counts of one
+A cold start copies N into the drop walk and clears the state. K applies nothing in the cycle of the cold
+start, so a header or nak word still in its IN register then, or arriving in that cycle, would be lost, and it
+can carry the peer's last ack before a reset. The walk therefore starts at the furthest of O and those acks
+that lies inside the window. The walk then gives the counts of one
 unacked flit per cycle on ``drop_stream_o`` and ``drop_coh_o``. ``tx_new_ok_o`` stays low until it ends, so no
 new flit overwrites a count not yet read.
 
@@ -689,7 +695,9 @@ Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written an
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
 flit after all four of its reads, one event applied per cycle, no restart from a nak word that arrived with
 the own up flag clear, nak requests only while naking and cancels only
-after a request, E never moved but by an accepted flit or a cold start.
+after a request, E never moved but by an accepted flit or a cold start, a new flit only into a slot whose
+flit is acknowledged, a resent flit carrying the sequence of ``send_q``, and a restart from every replay
+timeout that meets no link-up ack or nak word.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys and ABC synthesis (about 91,000
 two-input cells and 11,900 flops) the longest path was the 64-bit stamp addition at the flit choice, mapped as
@@ -1050,6 +1058,11 @@ matched by comparing its ID with the 32 ID heads, of which at most one is valid.
 of its ID the same way. Neither list is searched. SLVERR completion walks the age list from its head, and the
 oldest transaction is always the head of its own ID, so abort beats and normal beats update the trackers
 through the same match.
+
+Assertions of ``ag_axi_track``: allocation only with room, every response beat matched to one ID head and
+never past its length, the count equal to the valid trackers and ``room_o`` to a count below the depth, the
+head valid and the head of its ID. In simulation a stamp per tracker checks that the tracker freed is the
+oldest of its ID and that the head is the oldest of all.
 
 Trackers are updated when a beat is loaded into the R or B output register, not at the handshake. A loaded
 beat is already committed to the port, which lets the abort walk give one beat per cycle, and a beat that is

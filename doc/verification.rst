@@ -944,6 +944,13 @@ show that the header met the expiry.
        by a stale one for 5. No replay may start, and a cold start must count exactly the messages of flits 9
        to 13. A second run takes a warm link-up naming sequence 9 and repeats the nak word within two round
        trips. Flits 9 to 13 must be resent once, in order, with one replay pulse
+   * - ``replay_cold_ack``
+     - 216
+     - 14 flits sent and three acked, the up flag dropped, then the last acks reach the unit in the cycle before
+       the cold start (in the IN stage when it comes) and in the cycle of the cold start itself: a header for
+       9, a header for 11 with a nak word for 6, a nak word for 8 with a header for 5 in the cold start cycle,
+       and a header for 12 in that cycle. Each cold start must count exactly the messages from the furthest of
+       those acks to flit 13. Without the walk's start at those acks every case counted from flit 3
 
 Running
 ~~~~~~~

@@ -128,7 +128,7 @@ delayed lane, with the other lanes' skew on top.
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
 
-`make test-top` runs 106 tests and `make test-unit` 46, which all passed in the last `bash .ci/run`, with no known failures. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
+`make test-top` runs 106 tests and `make test-unit` 47, with no known failures. All but `replay_cold_ack`, added since, passed in the last `bash .ci/run`, and `make test-unit` passes it. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
 
 ## Planted faults
 
@@ -189,7 +189,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
-| An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
+| The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
