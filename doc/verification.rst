@@ -917,8 +917,8 @@ Replay bench
 
 ``dv/unit/replay/ag_replay_tb.sv`` drives one ``ag_replay`` through a stand-in of the send path, which
 chooses a flit every 4, 8 or 16 cycles and checks every resent flit against the image it stored. The tests
-below cover a header taken at a replay timeout, resent flits at x16 and a nak word taken after the up flag
-dropped. The first one also reads two K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to
+below cover a header taken at a replay timeout, resent flits at x16, a nak word taken after the up flag
+dropped and the last acks before a cold start. The first one also reads two K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to
 show that the header met the expiry.
 
 .. list-table::

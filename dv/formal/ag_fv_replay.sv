@@ -8,7 +8,8 @@ module ag_fv_replay
     parameter int unsigned NakTimer = 24,
     parameter int unsigned Timeout  = 48,
     parameter int unsigned Bound    = 120,
-    parameter bit          Progress = 1'b0  // prove the bound alone
+    parameter bit          Progress = 1'b0,  // also prove the bound
+    parameter bit          Steady   = 1'b0   // a flit choice every 4 cycles on each side
 ) (
     input logic clk_i,
     input logic choose_send_i,  // flit choices, 4 to 8 cycles apart on each side
@@ -189,7 +190,7 @@ module ag_fv_replay
   flit_hdr_t sent_hdr;
   tag_t sent_tag;
 
-  assign choose_send = (since_send_q >= 3'd3) && (choose_send_i || (since_send_q == 3'd7));
+  assign choose_send = (since_send_q >= 3'd3) && (choose_send_i || Steady || (since_send_q == 3'd7));
   assign take_replay = choose_send && send_replay_valid;
   assign take_new = choose_send && !send_replay_valid && send_new_ok && new_i;
   assign store_valid = (store_left_q != '0);
@@ -256,7 +257,7 @@ module ag_fv_replay
   logic [1:0] nak_wait_q;
   flit_hdr_t recv_hdr;
 
-  assign choose_recv = (since_recv_q >= 3'd3) && (choose_recv_i || (since_recv_q == 3'd7));
+  assign choose_recv = (since_recv_q >= 3'd3) && (choose_recv_i || Steady || (since_recv_q == 3'd7));
   assign nak_want = (nak_pend_q && !nak_cancel) || nak_req;
   assign nak_plan = nak_want && (plan_nak_i || (nak_wait_q == 2'd2));
 
@@ -396,6 +397,10 @@ module ag_fv_replay
   always_comb begin
     inv_ok = 1'b1;
 
+    // timers within their loads
+    inv_ok &= (32'(u_send.guard_q) <= 2 * Rtt);
+    inv_ok &= (32'(u_recv.u_rx.timer_q) <= NakTimer);
+
     // sequence state
     inv_ok &= !settled_q || (u_send.up_flag_q && !u_send.ev_link_q);
     inv_ok &= (span <= seq_t'(Window));
@@ -452,14 +457,12 @@ module ag_fv_replay
       end
     end
 
-    // The progress proof assumes what the safety proof proves, to leave PDR the reachable states only.
-    if (rst_ni && !Progress) assert (inv_ok);
-    if (rst_ni && Progress) assume (inv_ok);
+    if (rst_ni) assert (inv_ok);
   end
 
   // PROPERTIES
   always_comb begin
-    if (rst_ni && !Progress) begin
+    if (rst_ni) begin
       // exactly once and in order
       if (accept) assert (a2b_tag_q == recv_count_q);
       assert (recv_expected == recv_count_q[SeqWidth-1:0]);
