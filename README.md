@@ -122,13 +122,16 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
+| Two `ag_replay` units over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | proved, unbounded | proved by k-induction of depth 8 at a 4-bit sequence and a window of 4, 15 s | `make formal` (replay) |
+| `ag_axi_track`: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | proved, unbounded | proved by k-induction of depth 3 at depth 4, 2-bit IDs and bursts of 1 to 4 beats, 12 s | `make formal` (axi_track) |
+| `ag_time_release`: a flagged beat never shown before its due cycle, and shown in it | proved, unbounded | proved by PDR at the product's FIFO depth of 4, 106 s | `make formal` (time_release) |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run | `make ci` (tb-build) |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
 
-`make test-top` runs 106 tests and `make test-unit` 46, which all passed in the last `bash .ci/run`, with no known failures. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
+`make test-top` runs 106 tests and `make test-unit` 47, with no known failures. All but `replay_cold_ack`, added since, passed in the last `bash .ci/run`, and `make test-unit` passes it. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
 
 ## Planted faults
 
@@ -189,7 +192,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
-| An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
+| The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
