@@ -7,7 +7,7 @@ module ag_fv_replay
     parameter int unsigned Rtt      = 12,
     parameter int unsigned NakTimer = 24,
     parameter int unsigned Timeout  = 48,
-    parameter int unsigned Bound    = 120,
+    parameter int unsigned Bound    = 40,
     parameter bit          Progress = 1'b0,  // also prove the bound
     parameter bit          Steady   = 1'b0   // a flit choice every 4 cycles on each side
 ) (
