@@ -122,9 +122,10 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
-| Two `ag_replay` units over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | proved, unbounded | proved by k-induction of depth 8 at a 4-bit sequence and a window of 4, 15 s | `make formal` (replay) |
-| `ag_axi_track`: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | proved, unbounded | proved by k-induction of depth 3 at depth 4, 2-bit IDs and bursts of 1 to 4 beats, 12 s | `make formal` (axi_track) |
-| `ag_time_release`: a flagged beat never shown before its due cycle, and shown in it | proved, unbounded | proved by PDR at the product's FIFO depth of 4, 106 s | `make formal` (time_release) |
+| Two `ag_replay` units over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | proved, unbounded | proved by k-induction of depth 8 at a 4-bit sequence and a window of 4, 66 s | `make formal` (replay) |
+| The same pair once the channel stops dropping: the oldest unacknowledged flit acknowledged within a bound | a stated bound | 40 cycles, proved by k-induction of depth 42 at a 3-bit sequence, a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles, 352 s | `make formal` (replay_progress) |
+| `ag_axi_track`: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | proved, unbounded | proved by k-induction of depth 3 at depth 4, 2-bit IDs and bursts of 1 to 4 beats, 36 s | `make formal` (axi_track) |
+| `ag_time_release`: a flagged beat never shown before its due cycle, and shown in it | proved, unbounded | proved by PDR at the product's FIFO depth of 4, 263 s (79 s on a lighter load) | `make formal` (time_release) |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run | `make ci` (tb-build) |
