@@ -1,7 +1,12 @@
 // Receive buffer: a head store with one linked list per class and a data store, each with its own free ring.
 module ag_rxbuf
   import ag_pkg::*;
-(
+#(
+    parameter int unsigned Entries = RxBufDepth,  // per store
+    parameter int unsigned Classes = NumClasses,
+    localparam int unsigned EntryW = $clog2(Entries),
+    localparam int unsigned CountW = EntryW + 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i, // both stores empty from the next cycle
@@ -9,78 +14,78 @@ module ag_rxbuf
     input logic wr_valid_i,  // class and length from the message head
     input msg_t wr_msg_i,
 
-    input  logic [NumClasses-1:0] rd_class_ready_i,
-    input  logic [NumClasses-1:0] rd_first_i,        // read ahead of the round robin
-    output logic                  rd_valid_o,        // RxBufRdLat after the pick
-    output msg_t                  rd_msg_o,
-    output logic [NumClasses-1:0] freed_head_o,      // pulse, the cycle after the pick
-    output logic [NumClasses-1:0] freed_data_o,
+    input  logic [Classes-1:0] rd_class_ready_i,
+    input  logic [Classes-1:0] rd_first_i,        // read ahead of the round robin
+    output logic               rd_valid_o,        // RxBufRdLat after the pick
+    output msg_t               rd_msg_o,
+    output logic [Classes-1:0] freed_head_o,      // pulse, the cycle after the pick
+    output logic [Classes-1:0] freed_data_o,
 
-    output logic          [CreditCountW-1:0] head_used_o,
-    output logic          [CreditCountW-1:0] data_used_o,
-    output credit_count_t [  NumClasses-1:0] class_heads_o,
-    output credit_count_t [  NumClasses-1:0] class_data_o,
-    output logic                             overflow_o
+    output logic [ CountW-1:0]             head_used_o,
+    output logic [ CountW-1:0]             data_used_o,
+    output logic [Classes-1:0][CountW-1:0] class_heads_o,
+    output logic [Classes-1:0][CountW-1:0] class_data_o,
+    output logic                           overflow_o
 );
 
   `include "ag_assert.svh"
 
-  typedef logic [RxBufAw-1:0] entry_t;
-  typedef logic [CreditCountW-1:0] count_t;
-  typedef logic [NumClasses-1:0] class_vec_t;
+  typedef logic [EntryW-1:0] entry_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [Classes-1:0] class_vec_t;
   typedef logic [DataW-1:0] data_t;
   typedef logic [SlotW-1:0] head_t;
 
-  localparam count_t Depth = count_t'(RxBufDepth);
+  localparam count_t Depth = count_t'(Entries);
 
   // FREE RINGS
-  entry_t     [RxBufDepth-1:0] head_free_q;
-  entry_t                      head_free_rd_q;
-  entry_t                      head_free_wr_q;
-  count_t                      head_used_q;
-  entry_t     [RxBufDepth-1:0] data_free_q;
-  entry_t                      data_free_rd_q;
-  entry_t                      data_free_wr_q;
-  count_t                      data_used_q;
+  entry_t     [Entries-1:0] head_free_q;
+  entry_t                   head_free_rd_q;
+  entry_t                   head_free_wr_q;
+  count_t                   head_used_q;
+  entry_t     [Entries-1:0] data_free_q;
+  entry_t                   data_free_rd_q;
+  entry_t                   data_free_wr_q;
+  count_t                   data_used_q;
 
   // LINKS
   // Each entry keeps the number of the next entry of its list, and that entry's data pointer and flag.
-  entry_t     [RxBufDepth-1:0] next_q;
-  entry_t     [RxBufDepth-1:0] next_data_q;
-  logic       [RxBufDepth-1:0] next_has_data_q;
+  entry_t     [Entries-1:0] next_q;
+  entry_t     [Entries-1:0] next_data_q;
+  logic       [Entries-1:0] next_has_data_q;
 
   // CLASS LISTS
-  entry_t     [NumClasses-1:0] first_q;
-  entry_t     [NumClasses-1:0] first_d;
-  entry_t     [NumClasses-1:0] first_data_q;  // data entry of the list head
-  entry_t     [NumClasses-1:0] first_data_d;
-  class_vec_t                  first_has_data_q;
-  class_vec_t                  first_has_data_d;
-  entry_t     [NumClasses-1:0] last_q;
-  entry_t     [NumClasses-1:0] last_d;
-  count_t     [NumClasses-1:0] heads_q;
-  count_t     [NumClasses-1:0] heads_d;
-  count_t     [NumClasses-1:0] datas_q;
-  count_t     [NumClasses-1:0] datas_d;
-  class_vec_t                  rr_mask_q;  // classes above the last one read
-  class_vec_t                  rr_mask_d;
+  entry_t     [Classes-1:0] first_q;
+  entry_t     [Classes-1:0] first_d;
+  entry_t     [Classes-1:0] first_data_q;  // data entry of the list head
+  entry_t     [Classes-1:0] first_data_d;
+  class_vec_t               first_has_data_q;
+  class_vec_t               first_has_data_d;
+  entry_t     [Classes-1:0] last_q;
+  entry_t     [Classes-1:0] last_d;
+  count_t     [Classes-1:0] heads_q;
+  count_t     [Classes-1:0] heads_d;
+  count_t     [Classes-1:0] datas_q;
+  count_t     [Classes-1:0] datas_d;
+  class_vec_t               rr_mask_q;  // classes above the last one read
+  class_vec_t               rr_mask_d;
 
   // WRITE SIDE
   // verilator lint_off UNUSEDSIGNAL
-  msg_head_t                   wr_head;  // reserved bit unused
+  msg_head_t                wr_head;  // reserved bit unused
   // verilator lint_on UNUSEDSIGNAL
-  logic                        wr_class_ok;
-  logic                        wr_is_data;
-  logic                        wr_room;
-  logic                        wr_en;
-  logic                        wr_data_en;
-  logic                        wr_drop;
-  entry_t                      wr_entry;
-  entry_t                      wr_data_entry;
-  class_vec_t                  wr_hit;
+  logic                     wr_class_ok;
+  logic                     wr_is_data;
+  logic                     wr_room;
+  logic                     wr_en;
+  logic                     wr_data_en;
+  logic                     wr_drop;
+  entry_t                   wr_entry;
+  entry_t                   wr_data_entry;
+  class_vec_t               wr_hit;
 
   assign wr_head       = msg_head_t'(wr_msg_i[$bits(msg_head_t)-1:0]);
-  assign wr_class_ok   = 32'(wr_head.cls) < NumClasses;
+  assign wr_class_ok   = 32'(wr_head.cls) < Classes;
   assign wr_is_data    = wr_head.len > 3'd1;
   assign wr_room       = (head_used_q != Depth) && (!wr_is_data || data_used_q != Depth);
   assign wr_en         = wr_valid_i && !flush_i && wr_class_ok && wr_room;
@@ -90,7 +95,7 @@ module ag_rxbuf
   assign wr_data_entry = data_free_q[data_free_rd_q];
 
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       wr_hit[c] = wr_en && (32'(wr_head.cls) == c);
     end
   end
@@ -111,7 +116,7 @@ module ag_rxbuf
   logic       rd_next_has_data;
 
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       rd_request[c] = (heads_q[c] != '0) && rd_class_ready_i[c] && !flush_i;
     end
     rd_urgent = rd_request & rd_first_i;
@@ -127,7 +132,7 @@ module ag_rxbuf
     rd_entry      = '0;
     rd_data_entry = '0;
     rd_has_data   = 1'b0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       rd_entry      = rd_entry | (rd_grant[c] ? first_q[c] : '0);
       rd_data_entry = rd_data_entry | (rd_grant[c] ? first_data_q[c] : '0);
       rd_has_data   = rd_has_data | (rd_grant[c] && first_has_data_q[c]);
@@ -151,7 +156,7 @@ module ag_rxbuf
     first_has_data_d = first_has_data_q;
     last_d           = last_q;
 
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       heads_d[c] = heads_q[c] + count_t'(wr_hit[c]) - count_t'(rd_grant[c]);
       datas_d[c] = datas_q[c] + count_t'(wr_hit[c] && wr_is_data)
                  - count_t'(rd_grant[c] && rd_has_data);
@@ -180,7 +185,7 @@ module ag_rxbuf
   always_comb begin
     link_en    = 1'b0;
     link_entry = '0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       if (wr_hit[c] && heads_q[c] != '0) begin
         link_en    = 1'b1;
         link_entry = last_q[c];
@@ -229,7 +234,7 @@ module ag_rxbuf
   // A read returns its entries to the rings in the pick cycle, so they can be written again from the next.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned e = 0; e < RxBufDepth; e++) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
         head_free_q[e] <= entry_t'(e);
         data_free_q[e] <= entry_t'(e);
       end
@@ -240,7 +245,7 @@ module ag_rxbuf
       data_free_wr_q <= '0;
       data_used_q    <= '0;
     end else if (flush_i) begin
-      for (int unsigned e = 0; e < RxBufDepth; e++) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
         head_free_q[e] <= entry_t'(e);
         data_free_q[e] <= entry_t'(e);
       end
@@ -275,7 +280,7 @@ module ag_rxbuf
   data_t data_rd_data;
 
   ag_ram_1r1w #(
-      .Depth(RxBufDepth),
+      .Depth(Entries),
       .Width(SlotW)
   ) u_head_ram (
       .clk_i    (clk_i),
@@ -288,7 +293,7 @@ module ag_rxbuf
   );
 
   ag_ram_1r1w #(
-      .Depth(RxBufDepth),
+      .Depth(Entries),
       .Width(DataW)
   ) u_data_ram (
       .clk_i    (clk_i),
@@ -367,7 +372,7 @@ module ag_rxbuf
   always_comb begin
     heads_sum = '0;
     datas_sum = '0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       heads_sum      = heads_sum + heads_q[c];
       datas_sum      = datas_sum + datas_q[c];
       last_entry[c]  = heads_q[c] == count_t'(1);
@@ -396,16 +401,97 @@ module ag_rxbuf
   `AG_ASSERT(ReadLatency, rd_en |-> ##2 rd_valid_o)
   `AG_ASSERT(FreedHeadOneHot, $onehot0(freed_head_o))
   `AG_ASSERT(FreedDataWithHead, (freed_data_o & ~freed_head_o) == '0)
-  `AG_ASSERT(NoDataInDatalessClass, (DataClasses | data_free) == '1)
-  `AG_ASSERT(DataInDataClass, (~AlwaysDataClasses | data_always) == '1)
-  `AG_ASSERT(ReadDataAlways, rd_en && ((rd_grant & AlwaysDataClasses) != '0) |-> rd_has_data)
-  `AG_ASSERT(ReadDataNever, rd_en && ((rd_grant & DataClasses) == '0) |-> !rd_has_data)
+  `AG_ASSERT(NoDataInDatalessClass, (class_vec_t'(DataClasses) | data_free) == '1)
+  `AG_ASSERT(DataInDataClass, (~class_vec_t'(AlwaysDataClasses) | data_always) == '1)
+  `AG_ASSERT(ReadDataAlways,
+             rd_en && ((rd_grant & class_vec_t'(AlwaysDataClasses)) != '0) |-> rd_has_data)
+  `AG_ASSERT(ReadDataNever,
+             rd_en && ((rd_grant & class_vec_t'(DataClasses)) == '0) |-> !rd_has_data)
   `AG_ASSERT(ReadDataMatchesLength, rd_valid_o |-> (rd_msg_head.len > 3'd1) == rd_msg_data_q)
   `AG_ASSERT_KNOWN(ReadValidKnown, rd_valid_o)
   `AG_ASSERT_KNOWN(ReadMsgKnown, rd_valid_o ? rd_msg_o : '0)
 
-  for (genvar c = 0; c < NumClasses; c++) begin : g_class_checks
+  for (genvar c = 0; c < Classes; c++) begin : g_class_checks
     `AG_ASSERT(DataWithinHeads, datas_q[c] <= heads_q[c])
+  end
+
+  // Shadow state for the checks below. Every entry handed out must be idle, and every message of a class must
+  // leave in the order of its writes, with the data entry it was written with.
+  typedef logic [15:0] order_t;
+
+  logic   [Entries-1:0] head_busy_q;
+  logic   [Entries-1:0] data_busy_q;
+  order_t [Entries-1:0] entry_order_q;
+  entry_t [Entries-1:0] entry_data_q;
+  order_t [Classes-1:0] wr_order_q;
+  order_t [Classes-1:0] rd_order_q;
+  count_t [Classes-1:0] pick_wait_q;
+  logic   [Classes-1:0] pick_counted;
+  order_t               rd_order;
+  logic   [Classes-1:0] wr_class;
+  logic   [Classes-1:0] rd_class;
+
+  always_comb begin
+    rd_order = '0;
+    for (int unsigned c = 0; c < Classes; c++) begin
+      wr_class[c]     = 32'(wr_head.cls) == c;
+      rd_class[c]     = rd_grant[c];
+      rd_order        = rd_order | (rd_grant[c] ? rd_order_q[c] : '0);
+      pick_counted[c] = rd_request[c] && (rd_first_i[c] || rd_urgent == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_busy_q   <= '0;
+      data_busy_q   <= '0;
+      entry_order_q <= '0;
+      entry_data_q  <= '0;
+      wr_order_q    <= '0;
+      rd_order_q    <= '0;
+      pick_wait_q   <= '0;
+    end else if (flush_i) begin
+      head_busy_q <= '0;
+      data_busy_q <= '0;
+      wr_order_q  <= '0;
+      rd_order_q  <= '0;
+      pick_wait_q <= '0;
+    end else begin
+      if (rd_en) begin
+        head_busy_q[rd_entry] <= 1'b0;
+      end
+      if (rd_data_en) begin
+        data_busy_q[rd_data_entry] <= 1'b0;
+      end
+      if (wr_en) begin
+        head_busy_q[wr_entry]   <= 1'b1;
+        entry_order_q[wr_entry] <= wr_order_q[wr_head.cls];
+        entry_data_q[wr_entry]  <= wr_data_entry;
+      end
+      if (wr_data_en) begin
+        data_busy_q[wr_data_entry] <= 1'b1;
+      end
+      for (int unsigned c = 0; c < Classes; c++) begin
+        wr_order_q[c]  <= wr_order_q[c] + order_t'(wr_en && wr_class[c]);
+        rd_order_q[c]  <= rd_order_q[c] + order_t'(rd_class[c]);
+        pick_wait_q[c] <= (pick_counted[c] && !rd_grant[c]) ? pick_wait_q[c] + count_t'(1) : '0;
+      end
+    end
+  end
+
+  `AG_ASSERT(HeadEntryIdle, wr_en |-> !head_busy_q[wr_entry])
+  `AG_ASSERT(DataEntryIdle, wr_data_en |-> !data_busy_q[wr_data_entry])
+  `AG_ASSERT(HeadEntryBusy, rd_en |-> head_busy_q[rd_entry])
+  `AG_ASSERT(DataEntryBusy, rd_data_en |-> data_busy_q[rd_data_entry])
+  `AG_ASSERT(ReadInClassOrder, rd_en |-> entry_order_q[rd_entry] == rd_order)
+  `AG_ASSERT(ReadDataOfEntry, rd_data_en |-> entry_data_q[rd_entry] == rd_data_entry)
+  `AG_ASSERT(DropFlagged, wr_drop |=> overflow_o)
+  `AG_ASSERT(FlagOnlyOnDrop, !wr_drop |=> !overflow_o)
+  `AG_ASSERT(DropNotWritten, !wr_room |-> !wr_en)
+  `AG_ASSERT(RoundRobinMask, ((rr_mask_q + (rr_mask_q & (~rr_mask_q + class_vec_t'(1)))) == '0))
+
+  for (genvar c = 0; c < Classes; c++) begin : g_pick_checks
+    `AG_ASSERT(PickWithinBound, 32'(pick_wait_q[c]) < Classes)
   end
 
   `AG_COVER(HeadStoreFull, head_used_q == Depth)

@@ -78,6 +78,31 @@ module ag_wrr #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Takes by the others while a requester waits, counted from its request or the last clear. Without picks
+  // left it waits for the others to use theirs, fewer than 2^WeightW each, and then for its turn in the new
+  // round.
+  localparam int unsigned WaitBound = (Num - 1) * (2 ** WeightW) - 1;
+
+  logic [Num-1:0][15:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Num; i++) begin
+        if (clear_i || !req_i[i] || (take_i && grant_o[i])) begin
+          wait_q[i] <= '0;
+        end else if (take_i && grant_o != '0) begin
+          wait_q[i] <= wait_q[i] + 16'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < Num; i++) begin : g_wait_checks
+    `AG_ASSERT(GrantWithinBound, 32'(wait_q[i]) <= WaitBound)
+  end
+
   `AG_ASSERT(GrantOneHot, $onehot0(grant_o))
   `AG_ASSERT(GrantRequested, (grant_o & ~req_i) == '0)
   `AG_ASSERT(GrantWhenRequest, (req_i != '0) |-> (grant_o != '0))

@@ -1,20 +1,21 @@
 // Proof harness of ag_wrr: a requester that keeps requesting is granted within a bound of takes.
 module ag_fv_wrr #(
-    parameter int unsigned Num     = 9,
-    parameter int unsigned WeightW = 4
+    parameter  int unsigned Num     = 9,
+    parameter  int unsigned WeightW = 4,
+    localparam int unsigned PickW   = (Num > 1) ? $clog2(Num) : 1
 ) (
-    input logic                        clk_i,
-    input logic                        clear_i,
-    input logic [Num-1:0]              req_i,
-    input logic [Num-1:0][WeightW-1:0] weight_i,
-    input logic                        take_i
+    input logic                          clk_i,
+    input logic                          clear_i,
+    input logic [  Num-1:0]              req_i,
+    input logic [  Num-1:0][WeightW-1:0] weight_i,
+    input logic                          take_i,
+    input logic [PickW-1:0]              pick       // the watched one
 );
 
-  // Takes by the others before the tracked requester's own take. A requester without picks left waits for
-  // the others to use theirs, at most 2^WeightW - 1 each, and then for one turn of the new round.
-  localparam int unsigned Bound = (Num - 1) * (2 ** WeightW);
+  // Takes by the others while the tracked requester waits. A requester without picks left waits for the
+  // others to use theirs, fewer than 2^WeightW each, and then for its turn in the new round.
+  localparam int unsigned Bound = (Num - 1) * (2 ** WeightW) - 1;
   localparam int unsigned WaitW = $clog2(Bound + 2);
-  localparam int unsigned PickW = (Num > 1) ? $clog2(Num) : 1;
 
   typedef logic [WaitW-1:0] wait_t;
 
@@ -42,7 +43,19 @@ module ag_fv_wrr #(
   );
 
   // TRACKED REQUESTER
-  (* anyconst *) logic [PickW-1:0] pick;
+  // Any value in the first cycle, held from then on.
+  logic [PickW-1:0] pick_q;
+
+  always_ff @(posedge clk_i) begin
+    pick_q <= pick;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (pick == pick_q);
+    end
+  end
+
   wait_t wait_q;
   logic  took;
   logic  took_other;
@@ -53,7 +66,7 @@ module ag_fv_wrr #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (!req_i[pick] || took) begin
+    end else if (clear_i || !req_i[pick] || took) begin
       wait_q <= '0;
     end else if (took_other) begin
       wait_q <= wait_q + wait_t'(1);
