@@ -126,14 +126,15 @@ clean:
 	rm -rf $(BUILD)
 
 # CI: the README's test command
-# Elaboration is the longest step that cannot be split, so it starts first. The test and fault runs follow in
-# one list, longest first, and the summaries print when their runs are done.
+# Elaboration is the longest step that cannot be split, so it starts first. The test, fault and proof runs
+# follow in one list, longest first, and the summaries print when their runs are done.
 CI_RUNS := $(foreach test,$(TB_TESTS),$(test)=$(call tb_result,$(test))) \
            $(foreach test,$(UNIT_TESTS),$(test)=$(call unit_result,$(test))) \
-           $(foreach row,$(MUTANT_CI_ROWS),$(row)=$(MUTANT_OUT)/$(row).result)
+           $(foreach row,$(MUTANT_CI_ROWS),$(row)=$(MUTANT_OUT)/$(row).result) \
+           $(foreach proof,$(FORMAL_PROOFS),formal:$(proof)=$(call formal_result,$(proof)))
 
-ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci
+ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci formal
 
 ci-times:
 	@{ echo "# seconds per run, written by make ci-times from the runs of the last make ci"; \
-	  cat $(TB_BUILD)/*.time $(UNIT_BUILD)/*/*.time $(MUTANT_OUT)/*.time | sort; } > $(CI_TIMES)
+	  cat $(TB_BUILD)/*.time $(UNIT_BUILD)/*/*.time $(MUTANT_OUT)/*.time $(FORMAL_OUT)/*.time | sort; } > $(CI_TIMES)

@@ -7,7 +7,7 @@ module ag_fv_credit
 ) (
     input logic clk_i,
     input logic cold_i,  // cold start on both dies
-    input kind_adv_t adv_i,  // loaded at a cold start
+    input kind_adv_t adv_i,  // loaded at a cold start, idle classes' limits cut
     input credit_adv_t local_adv_i,  // far die's thresholds
     input logic [NumClasses-1:0] take_i,  // a message leaves the sender
     input logic [NumClasses-1:0] read_i,  // a message leaves the far store
@@ -31,6 +31,27 @@ module ag_fv_credit
     rst_ni <= 1'b1;
   end
 
+  // IDLE CLASSES
+  // The idle classes are tied to zero here rather than by assumptions, so their logic folds to constants.
+  kind_adv_t                                     adv;
+  logic      [NumClasses-1:0]                    take;
+  logic      [NumClasses-1:0]                    read;
+  logic      [NumClasses-1:0][CreditReturnW-1:0] arrive;
+
+  always_comb begin
+    adv    = adv_i;
+    take   = take_i & Active;
+    read   = read_i & Active;
+    arrive = arrive_i;
+    for (int unsigned c = 0; c < NumClasses; c++) begin
+      if (!Active[c]) begin
+        adv.reserved[c] = '0;
+        adv.cap[c]      = '0;
+        arrive[c]       = '0;
+      end
+    end
+  end
+
   // SENDER MIRROR
   class_vec_t eligible;
 
@@ -38,9 +59,9 @@ module ag_fv_credit
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .load_i    (cold_i),
-      .adv_i     (adv_i),
-      .return_i  (arrive_i),
-      .take_i    (take_i),
+      .adv_i     (adv),
+      .return_i  (arrive),
+      .take_i    (take),
       .eligible_o(eligible)
   );
 
@@ -59,7 +80,7 @@ module ag_fv_credit
       .rst_ni           (rst_ni),
       .flush_i          (cold_i),
       .local_adv_i      (local_adv_i),
-      .freed_head_i     (read_i),
+      .freed_head_i     (read),
       .freed_data_i     ('0),
       .hdr_valid_o      (hdr_valid),
       .hdr_code_o       (hdr_code),
@@ -101,8 +122,8 @@ module ag_fv_credit
       stage_count_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        stored_q[c] <= stored_q[c] + count_t'(take_i[c]) - count_t'(read_i[c]);
-        flying_q[c] <= flying_q[c] + sent[c] - sum_t'(arrive_i[c]);
+        stored_q[c] <= stored_q[c] + count_t'(take[c]) - count_t'(read[c]);
+        flying_q[c] <= flying_q[c] + sent[c] - sum_t'(arrive[c]);
       end
       if (link_take_i) begin
         stage_valid_q <= 1'b1;
@@ -117,33 +138,33 @@ module ag_fv_credit
   sum_t adv_sum;
 
   always_comb begin
-    adv_sum = sum_t'(adv_i.pool);
+    adv_sum = sum_t'(adv.pool);
     for (int unsigned c = 0; c < NumClasses; c++) begin
-      adv_sum = adv_sum + sum_t'(adv_i.reserved[c]);
+      if (Active[c]) begin
+        adv_sum = adv_sum + sum_t'(adv.reserved[c]);
+      end
     end
   end
 
   always_comb begin
-    assume ((take_i & (take_i - 1'b1)) == '0);
-    assume ((read_i & (read_i - 1'b1)) == '0);
+    assume ((take & (take - 1'b1)) == '0);
+    assume ((read & (read - 1'b1)) == '0);
     assume (!(link_send_i && link_drop_i));
     if (rst_ni) begin
-      assume ((take_i & ~eligible) == '0);
+      assume ((take & ~eligible) == '0);
       assume (!cold_i || 32'(adv_sum) <= Entries);
-      assume (!(cold_i && (take_i != '0 || read_i != '0 || link_take_i || hdr_take_i)));
+      assume (!(cold_i && (take != '0 || read != '0 || link_take_i || hdr_take_i)));
       assume (!((link_send_i || link_drop_i) && !stage_valid_q));
       assume (!(link_take_i && stage_valid_q && !link_send_i && !link_drop_i));
       assume (!link_take_i || u_rx.owed_q != '0);
-      assume ((take_i & ~Active) == '0);
       for (int unsigned c = 0; c < NumClasses; c++) begin
-        assume (!read_i[c] || stored_q[c] != '0);
-        assume (!cold_i || Active[c] || (adv_i.reserved[c] == '0 && adv_i.cap[c] == '0));
-        assume (sum_t'(arrive_i[c]) <= flying_q[c] || cold_i);
-        assume (!cold_i || arrive_i[c] == '0);
+        assume (!read[c] || stored_q[c] != '0);
+        assume (sum_t'(arrive[c]) <= flying_q[c] || cold_i);
+        assume (!cold_i || arrive[c] == '0);
       end
     end else begin
       assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i);
-      assume (take_i == '0 && read_i == '0 && arrive_i == '0);
+      assume (take == '0 && read == '0 && arrive == '0);
     end
   end
 
@@ -167,11 +188,14 @@ module ag_fv_credit
       in_use[c]  = sum_t'(u_tx.reserved_q[c]) - sum_t'(u_tx.res_free_q[c]) + sum_t'(u_tx.shared_q[c]);
       away[c]    = sum_t'(stored_q[c]) + sum_t'(u_rx.owed_q[c]) + flying_q[c] + sum_t'(u_tx.return_q[c])
                  + (stage_valid_q ? sum_t'(stage_count_q[c]) : '0);
-      stored_sum = stored_sum + sum_t'(stored_q[c]);
-      shared_sum = shared_sum + sum_t'(u_tx.shared_q[c]);
-      loaded_sum = loaded_sum + sum_t'(u_tx.reserved_q[c]);
-      free_sum = free_sum + sum_t'(u_tx.res_free_q[c]);
-      away_sum = away_sum + away[c];
+      // the idle classes are proved empty below, so the sums leave them out
+      if (Active[c]) begin
+        stored_sum = stored_sum + sum_t'(stored_q[c]);
+        shared_sum = shared_sum + sum_t'(u_tx.shared_q[c]);
+        loaded_sum = loaded_sum + sum_t'(u_tx.reserved_q[c]);
+        free_sum   = free_sum + sum_t'(u_tx.res_free_q[c]);
+        away_sum   = away_sum + away[c];
+      end
     end
   end
 
@@ -180,7 +204,7 @@ module ag_fv_credit
 
   assign res_taken    = u_tx.taken_q & {NumClasses{!u_tx.taken_shared_q}};
   assign shared_taken = u_tx.taken_q & {NumClasses{u_tx.taken_shared_q}};
-  assign shared_take = (take_i != '0) && ((take_i & ~u_tx.refill_has_res) == take_i);
+  assign shared_take = (take != '0) && ((take & ~u_tx.refill_has_res) == take);
 
   always_comb begin
     if (rst_ni) begin
@@ -197,8 +221,9 @@ module ag_fv_credit
           assert (u_tx.shared_q[c] == '0 && u_tx.return_q[c] == '0 && u_rx.owed_q[c] == '0);
           assert (stored_q[c] == '0 && flying_q[c] == '0 && (!stage_valid_q || stage_count_q[c] == '0));
         end
-        assert (32'(flying_q[c]) <= Entries);
-        assert (32'(stored_q[c]) <= Entries);
+        assert (in_use[c] <= sum_t'(u_tx.reserved_q[c]) + sum_t'(u_tx.cap_q[c]));
+        assert (flying_q[c] <= in_use[c]);
+        assert (sum_t'(stored_q[c]) <= in_use[c]);
       end
 
       // sender's count, returns in flight and the far store add up to the advertisement
@@ -228,7 +253,7 @@ module ag_fv_credit
                                 || (u_tx.shared_q[c] < u_tx.cap_q[c]
                                     && u_tx.pool_free_q >= (ResponseClasses[c] ? count_t'(1) : count_t'(2)))));
       end
-      assert (!(shared_take && (take_i & ~ResponseClasses) != '0) || u_tx.pool_free_d >= count_t'(1));
+      assert (!(shared_take && (take & ~ResponseClasses) != '0) || u_tx.pool_free_d >= count_t'(1));
 
       // owed counts and the header offer
       for (int unsigned k = 0; k < NumCreditCodes; k++) begin
