@@ -423,8 +423,8 @@ module ag_fv_rxbuf
   // READ PICK
   // Cycles in which the watched class asks for a read and takes part in the pick, up to its grant. It takes
   // part unless another class reads ahead of the round robin and it does not. For the induction, each such
-  // cycle moves the last grant at least one class closer to the watched one.
-  // Any value in the first cycle, held from then on.
+  // cycle moves the last grant at least one class closer to the watched one. The watched class is any value
+  // in the first cycle, held from then on.
   logic [ClassIdxW-1:0] watch_q;
 
   always_ff @(posedge clk_i) begin
