@@ -16,8 +16,8 @@ ifneq ($(filter ci,$(MAKECMDGOALS)),)
 MAKEFLAGS += -k
 endif
 
-.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean \
-	ci-times FORCE
+.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top coverage mutants mutants-ci model synth \
+	clean ci-times FORCE
 
 all: lint elab test
 
@@ -76,6 +76,7 @@ elab:
 # TESTS
 include dv/unit/unit.mk
 include dv/tb/tb.mk
+include dv/coverage/coverage.mk
 -include dv/model/model.mk
 
 test: test-unit test-top

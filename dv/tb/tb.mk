@@ -133,10 +133,12 @@ $(TB_BIN): $(TB_DEPS)
 # A run counts as passed only with its own PASS line, exit status 0 and no simulator error, so a design
 # assertion that stops the simulation fails the test. The timeout catches a run that stops advancing time,
 # which the watchdog inside cannot see. The run's seconds go to a .time file for the order of the next runs.
+# A run that ends normally writes its coverage counts to NAME.SEED.dat (make coverage).
 $(TB_RUNS): $(TB_BUILD)/%.result: $(TB_BIN) FORCE
 	@stem=$*; name=$${stem%.*}; seed=$${stem##*.}; log=$(TB_BUILD)/$$stem.log; start=$$(date +%s%N); \
+	rm -f $(@:.result=.dat); \
 	timeout $(TB_TIMEOUT) $(TB_BIN) +test=$$name +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	  > $$log 2>&1; status=$$?; \
+	  +verilator+coverage+file+$(@:.result=.dat) > $$log 2>&1; status=$$?; \
 	line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
 	if [[ $$line == PASS* && $$status == 0 ]] && ! grep -q '^%Error' $$log; then \
 	  echo "$$line"; \

@@ -42,14 +42,16 @@ $(UNIT_BUILD)/release/Vag_release_tb: dv/unit/release/ag_release_tb.sv
 # ONE RESULT FILE PER RUN
 # bench:test:seed runs into BENCH/TEST-SEED.log, and the first line of TEST-SEED.result is its PASS or FAIL
 # line. A run that ends without its own PASS line counts as failed, which covers a design assertion stopping
-# the simulation.
+# the simulation. A run that ends normally writes its coverage counts to TEST-SEED.dat (make coverage).
 unit_result = $(UNIT_BUILD)/$(word 1,$(subst :, ,$(1)))/$(word 2,$(subst :, ,$(1)))-$(word 3,$(subst :, ,$(1))).result
 unit_results = $(foreach test,$(1),$(call unit_result,$(test)))
 
 define unit_bench_runs
 $(call unit_results,$(filter $(1):%,$(UNIT_TESTS))): $(UNIT_BUILD)/$(1)/%.result: $(UNIT_BUILD)/$(1)/Vag_$(1)_tb FORCE
 	@stem=$$*; name=$$$${stem%-*}; seed=$$$${stem##*-}; log=$$(@:.result=.log); start=$$$$(date +%s%N); \
-	$$< +test=$$$$name +seed=$$$$seed +verilator+seed+$$$$seed $(UNIT_PLUSARGS) > $$$$log 2>&1; status=$$$$?; \
+	rm -f $$(@:.result=.dat); \
+	$$< +test=$$$$name +seed=$$$$seed +verilator+seed+$$$$seed $(UNIT_PLUSARGS) +verilator+coverage+file+$$(@:.result=.dat) \
+	  > $$$$log 2>&1; status=$$$$?; \
 	line=$$$$(grep -m 1 -E '^(PASS|FAIL) ' $$$$log); \
 	if [[ $$$$status -eq 0 && $$$$line == PASS* ]] && ! grep -q '^%Error' $$$$log; then \
 	  echo "$$$$line"; \
