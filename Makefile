@@ -127,12 +127,13 @@ clean:
 
 # CI: the README's test command
 # Elaboration is the longest step that cannot be split, so it starts first. The test and fault runs follow in
-# one list, longest first, and the summaries print when their runs are done.
+# one list, longest first, and the summaries print when their runs are done. Coverage merges the counts of
+# the same test runs.
 CI_RUNS := $(foreach test,$(TB_TESTS),$(test)=$(call tb_result,$(test))) \
            $(foreach test,$(UNIT_TESTS),$(test)=$(call unit_result,$(test))) \
            $(foreach row,$(MUTANT_CI_ROWS),$(row)=$(MUTANT_OUT)/$(row).result)
 
-ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci
+ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci coverage
 
 ci-times:
 	@{ echo "# seconds per run, written by make ci-times from the runs of the last make ci"; \

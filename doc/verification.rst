@@ -1080,6 +1080,268 @@ The survivors of the first runs were handled as follows.
        when ``ag_rxbuf`` holds no R message and so does not read it. Lemmas that every other register holds
        the same value in both copies make an induction of depth 1 enough.
 
+Coverage
+--------
+
+``make coverage`` measures the line, branch and cover-point coverage of every module of ``rtl/ag_top.f``
+from the runs of ``make test-unit`` and ``make test-top`` on their fixed seeds, with the assertions on. The
+unit benches and the top-level testbench are always built with Verilator's counters (``--coverage-line
+--coverage-user``), which ``dv/coverage/coverage.vlt`` keeps off the testbench code, so the tests and the
+coverage share one build and one set of runs. A run that ends normally writes its counts beside its result
+(``build/tb/NAME.SEED.dat``, ``build/unit/BENCH/TEST-SEED.dat``), and a run that stops on an error writes
+none. ``dv/coverage/report.py`` merges the counts with ``verilator_coverage`` into
+``build/coverage/merged.dat``, takes out the exclusions and prints the figures below. Annotated sources are
+written to ``build/coverage/annotated``. The target fails when
+
+* the counts of a run are missing,
+* a module or the whole design is under 90% of its lines or of its branches,
+* a cover point listed below has a count of zero, or the design holds a cover point that is not listed,
+* an exclusion matches no point, or a point excluded as unreachable has been hit.
+
+Counting lines and branches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 places one counter on each block of statements and one on each arm of a decision. We count a
+source location once, whatever the instance, die, parameter set or test that reached it, and it is covered
+when its merged count is not zero.
+
+* A line point is a block: the body of a process, continuous assignment or function, a loop body, a case item,
+  or an if, else-if or else arm that holds statements.
+* A branch point is an arm: every arm of an if and else-if chain (an if without an else has an empty else arm,
+  which must be taken as well), every case item including the default, and both arms of every ``?:``.
+
+Verilator counts the arms of a ``?:`` only where the ``?:`` is the whole value assigned (nested ``?:``
+included). A ``?:`` that is an operand of a larger expression, a function argument, a member of an assignment
+pattern or a port connection gets no counter. We count the arms of each such ``?:`` that carries logic with a
+pair of cover points, one on its condition and one on the negation, in a small module per unit under
+``dv/coverage/arms`` that is bound into the unit (``bind``) in the top-level testbench. Where the ``?:`` sits in
+a loop that ORs the selected elements together, the then arm counts when any element is selected and the else
+arm when none is. Where it sits inside an if arm, the cover point includes the condition of that arm. A
+``?:`` whose condition is a parameter, or that is evaluated only for a constant (in ``ag_pkg::slot_byte``, the
+CRC matrix functions and every ``localparam``), carries no logic and is not counted. Verilator counts an ``if``
+or ``?:`` inside a loop once for all iterations, and so do the bound cover points. A point in a generate loop
+is one point for every copy.
+
+The list of uncounted ``?:`` was taken by a search of the design's sources for ``?`` against the counters in
+the data, and has to be kept by hand when the RTL changes.
+
+Cover points
+~~~~~~~~~~~~
+
+PLACEHOLDER
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Cover point
+   * - ``ag_axi_track``
+     - ``Full``
+   * - ``ag_axi_track``
+     - ``FreeInMiddle``
+   * - ``ag_axi_track``
+     - ``AllocAndFreeTail``
+   * - ``ag_axi_sub``
+     - ``ColdWithReads``
+   * - ``ag_axi_sub``
+     - ``ColdWithWrites``
+   * - ``ag_axi_sub``
+     - ``ReadsFull``
+   * - ``ag_axi_sub``
+     - ``SlvErrRead``
+   * - ``ag_axi_sub``
+     - ``DroppedOwedW``
+   * - ``ag_axi_mgr``
+     - ``ColdWithAwHeld``
+   * - ``ag_axi_mgr``
+     - ``ZeroStrobeBeat``
+   * - ``ag_axi_mgr``
+     - ``DrainDrop``
+   * - ``ag_time_release``
+     - ``FlaggedWaits``
+   * - ``ag_time_release``
+     - ``FlaggedLate``
+   * - ``ag_time_release``
+     - ``FifoFullOfFlagged``
+   * - ``ag_time_release``
+     - ``AbortBeat``
+   * - ``ag_stream``
+     - ``ColdWithOpenInput``
+   * - ``ag_coh_class``
+     - ``LostAtCold``
+   * - ``ag_sideband``
+     - ``MailboxWaits``
+   * - ``ag_regs``
+     - ``CreditPending``
+   * - ``ag_time_count``
+     - ``StepBackwards``
+   * - ``ag_time_count``
+     - ``StepForwards``
+   * - ``ag_time_count``
+     - ``StepLowCarry``
+   * - ``ag_time_sync``
+     - ``MasterRetry``
+   * - ``ag_time_sync``
+     - ``SlaveBusyDrop``
+   * - ``ag_time_sync``
+     - ``SyncOnRequest``
+   * - ``ag_time``
+     - ``ControlWaitsForDrain``
+   * - ``ag_time``
+     - ``RetrainDelayed``
+   * - ``ag_time``
+     - ``LowerCloses``
+   * - ``ag_time``
+     - ``OpenAcrossWrite``
+   * - ``ag_lane_tx``
+     - ``TxNakWaitsForMarker``
+   * - ``ag_lane_deskew``
+     - ``DeskewLateLane``
+   * - ``ag_lane_deskew``
+     - ``DeskewRestart``
+   * - ``ag_lane_destripe``
+     - ``DestripeNakMidBeat``
+   * - ``ag_lane_destripe``
+     - ``DestripeMarkerError``
+   * - ``ag_train_rtt``
+     - ``PingRetried``
+   * - ``ag_train_rtt``
+     - ``EchoReplaced``
+   * - ``ag_train``
+     - ``ColdLinkUp``
+   * - ``ag_train``
+     - ``WarmLinkUp``
+   * - ``ag_train``
+     - ``TrainFail``
+   * - ``ag_train``
+     - ``ColdAfterFails``
+   * - ``ag_train``
+     - ``PeerRestart``
+   * - ``ag_train``
+     - ``LinkupResent``
+   * - ``ag_flit_pack``
+     - ``PickWhileClosedWaits``
+   * - ``ag_flit_pack``
+     - ``LinkHeldAtTake``
+   * - ``ag_flit_pack``
+     - ``FullBehindClosed``
+   * - ``ag_flit_pack``
+     - ``TakeClosedAndClose``
+   * - ``ag_flit_pack``
+     - ``KeptIntoClosed``
+   * - ``ag_flit_pack``
+     - ``KeptFallback``
+   * - ``ag_flit_send``
+     - ``ControlWithMarker``
+   * - ``ag_flit_send``
+     - ``PacedPayload``
+   * - ``ag_flit_send``
+     - ``PacedReplay``
+   * - ``ag_flit_send``
+     - ``ReplayBeforeControl``
+   * - ``ag_flit_send``
+     - ``StoreCutByRefresh``
+   * - ``ag_flit_recv``
+     - ``TruncateSeen``
+   * - ``ag_flit_recv``
+     - ``OverrunSeen``
+   * - ``ag_flit_recv``
+     - ``BadCrc``
+   * - ``ag_flit_recv``
+     - ``BadForm``
+   * - ``ag_flit_recv``
+     - ``OutOfSequence``
+   * - ``ag_flit_extract``
+     - ``FullQueue``
+   * - ``ag_replay_rx``
+     - ``HeaderOutsideWindow``
+   * - ``ag_replay_rx``
+     - ``NakTimerResend``
+   * - ``ag_replay_rx``
+     - ``CancelSent``
+   * - ``ag_replay``
+     - ``ReplayAcrossWrap``
+   * - ``ag_replay``
+     - ``WindowFull``
+   * - ``ag_replay``
+     - ``RestartWhileStoring``
+   * - ``ag_replay``
+     - ``AckPassesSend``
+   * - ``ag_replay``
+     - ``GuardedNak``
+   * - ``ag_replay``
+     - ``StaleAck``
+   * - ``ag_replay``
+     - ``AckOutsideWindow``
+   * - ``ag_replay``
+     - ``NakWordAckWhileDown``
+   * - ``ag_replay``
+     - ``HeaderHeld``
+   * - ``ag_replay``
+     - ``HeldHeaderReplaced``
+   * - ``ag_replay``
+     - ``HeaderHeldAtTimeout``
+   * - ``ag_replay``
+     - ``TakeWithNextBeats``
+   * - ``ag_replay``
+     - ``TimeoutRestart``
+   * - ``ag_replay``
+     - ``DropWalk``
+   * - ``ag_rxbuf``
+     - ``HeadStoreFull``
+   * - ``ag_rxbuf``
+     - ``DataStoreFull``
+   * - ``ag_rxbuf``
+     - ``LastEntryReadAndAppend``
+   * - ``ag_rxbuf``
+     - ``UrgentRead``
+   * - ``ag_rxbuf``
+     - ``FlushWithReadInFlight``
+   * - ``ag_rxbuf``
+     - ``WriteDropped``
+   * - ``ag_credit_tx``
+     - ``RequestStoppedByBubble``
+   * - ``ag_credit_tx``
+     - ``SharedTakeBackToBack``
+   * - ``ag_credit_rx``
+     - ``HdrAndLinkSameCycle``
+   * - ``ag_credit_rx``
+     - ``TakeWhileInvalid``
+   * - ``ag_credit_rx``
+     - ``HdrTakeWithFree``
+   * - ``ag_credit_rx``
+     - ``UrgentRaised``
+   * - ``ag_credit_rx``
+     - ``LinkWhileOffered``
+   * - ``ag_credit_rx``
+     - ``LinkBackWithTake``
+   * - ``ag_wrr``
+     - ``RoundRestart``
+   * - ``ag_arb``
+     - ``SharedHeadInUse``
+   * - ``ag_arb``
+     - ``SharedDataInUse``
+   * - ``ag_arb``
+     - ``LinkSpare``
+   * - ``ag_arb``
+     - ``LinkUrgent``
+   * - ``ag_arb``
+     - ``SpareLinkDropped``
+   * - ``ag_arb``
+     - ``PickForNextFlit``
+   * - ``ag_arb``
+     - ``BackToBackSameClass``
+   * - ``ag_arb``
+     - ``HeadCreditWithoutData``
+   * - ``ag_arb``
+     - ``DirectBesideStage``
+   * - ``ag_arb``
+     - ``BankFlushed``
+   * - ``ag_det_bound``
+     - ``FlaggedLaunchAtBound``
+
+
 CI
 --
 

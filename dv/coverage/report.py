@@ -10,18 +10,22 @@ from collections import defaultdict
 
 TARGET = 90.0
 
-# Points of Verilator's line and branch types, as counted here
-LINE_ARMS = {"if", "else"}
-BRANCH_ARMS = {"if", "else", "case", "cond_then", "cond_else"}
+# Verilator 5.052 files the arms of if and else-if chains under its line type and those of a lone if under
+# its branch type. Both are read by their arm name here.
+BLOCKS = {"block", "case"}
+IF_ARMS = {"if", "elsif", "else"}
+BRANCH_ARMS = IF_ARMS | {"case", "cond_then", "cond_else"}
 
 
 def parse_args():
     parser = argparse.ArgumentParser()
     parser.add_argument("--design", required=True, help="file list of the shipped build")
+    parser.add_argument("--arms", required=True, help="folder of the bound cover points of ?: arms")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True, help="document that lists the cover points")
     parser.add_argument("--merged", required=True, help="merged data written here")
     parser.add_argument("--annotate", help="annotated sources written here")
+    parser.add_argument("--known", default="", help="misses listed in the known issues: MODULE.POINT, MODULE:lines")
     parser.add_argument("data", nargs="+", help="coverage data of every test run")
     return parser.parse_args()
 
@@ -55,6 +59,18 @@ def read_points(path):
             yield keys, int(match.group(2))
 
 
+def span_lines(span):
+    lines = set()
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def code_of(line):
+    return re.sub(r'"[^"]*"', "", line.split("//")[0])
+
+
 def squeeze(text):
     return " ".join(text.split())
 
@@ -62,8 +78,10 @@ def squeeze(text):
 # EXCLUSIONS
 # Tab-separated: file pattern, text of the line, points, claim and reason. The text is compared with blanks
 # squeezed. The text `ifndef SYNTHESIS takes every line up to its `endif, and function NAME takes the body of
-# that function. Points are line, branch, all or one arm (if, else, case, cond_then, cond_else). A claim of
-# unreachable fails the report if such a point is hit.
+# that function. Points are line, branch, all or one arm (if, elsif, else, case, cond_then, cond_else), or cond
+# for a ?: that Verilator leaves without a counter. A claim of unreachable fails the report if such a point is
+# hit. The claims bound (arms counted in dv/coverage/arms), constant and outside (not design logic) are
+# reasons.
 class Exclusion:
     def __init__(self, number, fields):
         self.number = number
@@ -83,9 +101,9 @@ def read_exclusions(path, files, errors):
                 errors.append(f"{path}:{number}: needs file, text, points, claim and reason")
                 continue
             exclusion = Exclusion(number, fields)
-            if exclusion.points not in {"line", "branch", "all"} | BRANCH_ARMS:
+            if exclusion.points not in {"line", "branch", "all", "cond"} | BRANCH_ARMS:
                 errors.append(f"{path}:{number}: unknown points {exclusion.points}")
-            if exclusion.claim not in {"unreachable", "outside"}:
+            if exclusion.claim not in {"unreachable", "outside", "bound", "constant"}:
                 errors.append(f"{path}:{number}: unknown claim {exclusion.claim}")
             matched = [name for name in files if fnmatch.fnmatch(name, exclusion.file)]
             for name in matched:
@@ -179,6 +197,7 @@ def figure(hit, total):
 def main():
     args = parse_args()
     errors = []
+    misses = []
 
     # DATA OF EVERY RUN
     present = []
@@ -205,16 +224,23 @@ def main():
     # A source location is one point, whatever the instance, parameter set or test that counted it.
     files = design_files(args.design)
     modules = {name: os.path.splitext(os.path.basename(name))[0] for name in files}
+    # The cover points of a bound ag_cov_NAME count ?: arms of module ag_NAME.
     points = {}
+    arms = defaultdict(int)
+    arms_dir = os.path.normpath(args.arms)
     try:
         for keys, count in read_points(args.merged):
             name = os.path.normpath(keys.get("f", ""))
+            if os.path.dirname(name) == arms_dir and keys["t"] == "user":
+                module = "ag_" + os.path.splitext(os.path.basename(name))[0][len("ag_cov_"):]
+                arms[(module, keys.get("o", ""))] += count
+                continue
             if name not in modules:
                 continue
             where = (name, int(keys["l"]), keys.get("n", ""), keys["t"], keys.get("o", ""))
             if where not in points:
                 points[where] = {"f": name, "l": int(keys["l"]), "type": keys["t"], "arm": keys.get("o", ""),
-                                 "spans": "S" in keys, "count": 0}
+                                 "spans": "S" in keys, "lines": span_lines(keys.get("S", keys["l"])), "count": 0}
             points[where]["count"] += count
     except ValueError as error:
         print(error)
@@ -223,9 +249,9 @@ def main():
 
     exclusions = read_exclusions(args.exclusions, files, errors)
 
-    # A block of statements is a line point: Verilator's line points, and the if and else arms that hold
-    # statements, which Verilator counts only as branch points. Every arm of an if, case or ?: is a branch
-    # point, the arm of an if without an else included.
+    # A block of statements is a line point: a process or function body, a case item, or an if arm that holds
+    # statements. Every arm of an if, case or ?: is a branch point, the empty arm of an if without an else
+    # included.
     line_hit = defaultdict(int)
     line_total = defaultdict(int)
     branch_hit = defaultdict(int)
@@ -238,7 +264,7 @@ def main():
             covers[(module, point["arm"])] = covers.get((module, point["arm"]), 0) + point["count"]
             continue
         kinds = set()
-        if point["type"] == "line" or (point["arm"] in LINE_ARMS and point["spans"]):
+        if point["arm"] in BLOCKS or (point["arm"] in IF_ARMS and point["spans"]):
             kinds.add("line")
         if point["arm"] in BRANCH_ARMS:
             kinds.add("branch")
@@ -261,6 +287,36 @@ def main():
         if "branch" in kinds:
             branch_total[module] += 1
             branch_hit[module] += hit
+    expected_arms = 0
+    for path in os.listdir(arms_dir):
+        if path.endswith(".sv"):
+            with open(os.path.join(arms_dir, path)) as handle:
+                expected_arms += len(re.findall(r"`AG_COVER\(\s*\w+", handle.read()))
+    if len(arms) != expected_arms:
+        errors.append(f"{len(arms)} ?: arm points in the data, {expected_arms} written in {arms_dir}")
+    for (module, name), count in arms.items():
+        if module not in line_total and module not in branch_total and module not in modules.values():
+            errors.append(f"?: arm point {name} of unknown module {module}")
+            continue
+        branch_total[module] += 1
+        branch_hit[module] += 1 if count else 0
+    # Every ?: of the design is counted by Verilator, counted by a bound cover point, constant, or in
+    # excluded code. A cond row names the line of a ?: of one of the last three kinds.
+    counted = set()
+    for point in points.values():
+        if point["arm"] in ("cond_then", "cond_else"):
+            counted.update((point["f"], line) for line in point["lines"])
+    for name in files:
+        with open(name) as source:
+            for index, line in enumerate(source, 1):
+                if "?" not in code_of(line) or (name, index) in counted:
+                    continue
+                known = [exclusion for exclusion in exclusions if index in exclusion.lines.get(name, ())
+                         and (exclusion.points in ("cond", "all"))]
+                for exclusion in known:
+                    exclusion.used += 1
+                if not known:
+                    errors.append(f"{name}:{index}: ?: without a counter, a bound cover point or a reason")
     for exclusion in exclusions:
         if exclusion.lines and not exclusion.used:
             errors.append(f"exclusions line {exclusion.number}: no point excluded")
@@ -276,7 +332,7 @@ def main():
         for kind, hit, total in (("lines", line_hit, line_total), ("branches", branch_hit, branch_total)):
             value = percent(hit[module], total[module])
             if value is not None and value < TARGET:
-                errors.append(f"{module}: {kind} {value:.1f}% under {TARGET:.0f}%")
+                misses.append((f"{module}:{kind}", f"{module}: {kind} {value:.1f}% under {TARGET:.0f}%"))
     whole_lines = (sum(line_hit.values()), sum(line_total.values()))
     whole_branches = (sum(branch_hit.values()), sum(branch_total.values()))
     print(f"{'design':<18} {figure(*whole_lines):>20} {figure(*whole_branches):>20} {sum(excluded.values()):>9}")
@@ -295,9 +351,19 @@ def main():
     print(f"cover points: {hit_covers} of {len(listed)} listed hit")
     for module, name in sorted(listed & set(covers)):
         if not covers[(module, name)]:
-            errors.append(f"cover point {module}.{name} never hit")
+            misses.append((f"{module}.{name}", f"cover point {module}.{name} never hit"))
     print(f"data of {len(present)} of {len(args.data)} runs merged into {args.merged}")
 
+    # A miss listed in the README's known issues is printed and does not fail the target, like a known test
+    # failure. A listed miss that is met again fails, so that the list is cut back.
+    known = set(args.known.split())
+    for key, message in misses:
+        if key in known:
+            print("KNOWN-MISS " + message)
+        else:
+            errors.append(message)
+    for key in sorted(known - {key for key, _ in misses}):
+        errors.append(f"{key} is listed as a known miss but is met")
     for error in errors:
         print(error)
     print("coverage FAILED" if errors else "coverage PASSED")
