@@ -295,7 +295,7 @@ def main():
     if len(arms) != expected_arms:
         errors.append(f"{len(arms)} ?: arm points in the data, {expected_arms} written in {arms_dir}")
     for (module, name), count in arms.items():
-        if module not in line_total and module not in branch_total and module not in modules.values():
+        if module not in modules.values():
             errors.append(f"?: arm point {name} of unknown module {module}")
             continue
         branch_total[module] += 1
@@ -314,7 +314,7 @@ def main():
                 known = [exclusion for exclusion in exclusions if index in exclusion.lines.get(name, ())
                          and (exclusion.points in ("cond", "all"))]
                 for exclusion in known:
-                    exclusion.used += 1
+                    exclusion.used += exclusion.points == "cond"
                 if not known:
                     errors.append(f"{name}:{index}: ?: without a counter, a bound cover point or a reason")
     for exclusion in exclusions:
@@ -347,6 +347,9 @@ def main():
         errors.append(f"cover point {module}.{name} listed but not in the data")
     for module, name in sorted(set(covers) - listed):
         errors.append(f"cover point {module}.{name} not listed in {args.points}")
+    for exclusion in exclusions:
+        what = "lines" if exclusion.points == "cond" else "points"
+        print(f"exclusion line {exclusion.number} ({exclusion.file} {exclusion.text[:40]}): {exclusion.used} {what}")
     hit_covers = sum(1 for key in listed & set(covers) if covers[key])
     print(f"cover points: {hit_covers} of {len(listed)} listed hit")
     for module, name in sorted(listed & set(covers)):
