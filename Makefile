@@ -16,8 +16,8 @@ ifneq ($(filter ci,$(MAKECMDGOALS)),)
 MAKEFLAGS += -k
 endif
 
-.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean \
-	ci-times drain-check formal FORCE
+.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top coverage mutants mutants-ci model synth \
+	clean ci-times drain-check formal FORCE
 
 all: lint elab test
 
@@ -77,6 +77,7 @@ elab:
 include dv/unit/unit.mk
 include dv/tb/tb.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 -include dv/model/model.mk
 
 test: test-unit test-top
@@ -134,13 +135,14 @@ clean:
 
 # CI: the README's test command
 # Elaboration is the longest step that cannot be split, so it starts first. The test, fault and proof runs
-# follow in one list, longest first, and the summaries print when their runs are done.
+# follow in one list, longest first, and the summaries print when their runs are done. Coverage merges the
+# counts of the same test runs.
 CI_RUNS := $(foreach test,$(TB_TESTS),$(test)=$(call tb_result,$(test))) \
            $(foreach test,$(UNIT_TESTS),$(test)=$(call unit_result,$(test))) \
            $(foreach row,$(MUTANT_CI_ROWS),$(row)=$(MUTANT_OUT)/$(row).result) \
            $(foreach proof,$(FORMAL_PROOFS),formal:$(proof)=$(call formal_result,$(proof)))
 
-ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci formal
+ci: elab lint $(call ci_order,$(CI_RUNS)) test-unit test-top mutants-ci coverage formal
 
 ci-times:
 	@{ echo "# seconds per run, written by make ci-times from the runs of the last make ci"; \
