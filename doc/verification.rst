@@ -290,7 +290,9 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - 323
      - eight corrupted payload flits that carried credit returns, then the far response port stalled: the far
        stores must fill to exactly the reservation plus the cap of the kind that runs out first, so every
-       returned credit counted once; the wire monitor counts returns per credit code against messages
+       returned credit counted once; the sending die's ``HEAD_MIRROR8``, ``DATA_MIRROR8`` and ``POOL_MIRROR``
+       must show the same fill, and every mirror of both dies its rest value after the drain; the wire
+       monitor counts returns per credit code against messages
      - returns per code, store use
    * - ``replay_retrain``
      - 324
@@ -429,6 +431,15 @@ The reference model (``ag_tb_axi_model.svh``, included in the testbench package)
        bits, W1C status, RC counters cleared by a write, interrupts of a retrain and a failed training, the
        mailbox with an overrun, and ``TIME_LO`` against ``time_o``
      - registers checked
+   * - ``regs_mirror``
+     - 173
+     - the credit mirror registers of both dies: zero after reset and through writes of all ones, the
+       peer's advertised reservations and pools after the first link-up, unchanged by a warm retrain while
+       die B's new random advertisement is pending, loaded with it at the cold link-up of a cleared and set
+       ``CTRL.link_en``, then die A's coherence responses with data into die B's stalled port until a credit
+       kind runs out: the responses sent, the free and shared fields of class 8 and both free pools as the
+       credit rules give them, and rest values on both dies after the drain
+     - responses into the stall, shared use, free pools
    * - ``regs_saturate``
      - 172
      - a 16-bit marker counter saturates at 0xFFFF under one inverted lane with markers at every flit, and a
@@ -484,6 +495,48 @@ A watcher samples the port at every falling edge and notes the cycle in which ea
      - 191 to 193, 194 to 196
      - drop counts of the survivor exactly, zero on the reset die, aborted, late, SLVERR and fill counters
      - counts and their expected values, wire and sideband delays
+
+Error counters
+~~~~~~~~~~~~~~
+
+The PHY model numbers every flit on the sending side of each direction and traces every bit error it injects
+back through the skew stage to the word it hit. A flit counts as corrupted when a bit of one of its words on
+an active lane was flipped, by a random bit error or by the targeted corruption, and it is kept apart when
+its sender cut it short at a link exit. With ``errors_flit_mode_only`` set for a direction, the model flips
+bits there only while the receiving die's own lanes have carried flits for more than 64 cycles. Every flit it
+corrupts then reaches that die after it entered the flit states, and, on a wire of at most 8 cycles, before
+its receive lanes stop taking flits, because the peer stops within a wire delay and a receive path of the end
+of its words. ``CNT_CRC`` must then equal the corrupted flits sent whole towards the die, as the error counter
+rules of the specification give it. Flits that arrive after the receive lanes stopped (a longer wire) are not
+corrupted by this setting, so their exclusion from the count is not tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 54 22
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+     - Figures
+   * - ``counts_clean``
+     - 701
+     - drawn wire with reversal and up to two repaired lanes, stream, coherence and AXI traffic both ways, no
+       bit errors. A register retrain of each die (a peer retrain for the other), ``CTRL.link_en`` of die B
+       cleared and set, and a reset of each die, each after the traffic has drained: afterwards every error
+       counter of both dies reads zero except ``CNT_RETRAIN``, which counts one per retrain from up on each die
+       (none on the die that was disabled, and a reset die starts from zero). Then the retrains and resets
+       twice more under traffic, where ``CNT_CRC``, every ``CNT_MARKERp``, ``CNT_TRAIN_FAIL``, ``CNT_TIMEOUT``,
+       ``CNT_LATE``, ``CNT_SB_DROP`` and ``CNT_REPLAY_RETRAIN`` must read zero
+     - counters, transfers
+   * - ``counts_crc``
+     - 702
+     - wire of 2 to 8 cycles, bit errors of 20 per million on every lane both ways with
+       ``errors_flit_mode_only``, CRC, marker and replay retrain triggers off, stream and coherence traffic.
+       After 8,000 cycles of a steady link (no flit-mode session may end), and after each register retrain and
+       reset under errors, ``CNT_CRC`` of each die equals the corrupted flits sent whole towards it, counted
+       from its own reset on. ``CNT_RETRAIN`` as in ``counts_clean``, nothing lost, at least 20 corrupted
+       flits each way
+     - corrupted flits whole and cut per direction, bit errors
 
 Deterministic latency
 ~~~~~~~~~~~~~~~~~~~~~

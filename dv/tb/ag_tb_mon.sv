@@ -202,6 +202,7 @@ module ag_tb_mon
   int unsigned start_kind[$];
   logic [SeqW-1:0] prev_nak_seq;
   logic [SeqW-1:0] ack_seq_last;
+  longint unsigned ack_at_last;                // first word of the flit that carried it
   bit ack_seen;
 
   initial begin
@@ -232,6 +233,7 @@ module ag_tb_mon
     cut_header = '0;
     cut_words = 0;
     ack_seq_last = '0;
+    ack_at_last = 0;
     ack_seen = 0;
     for (int i = 0; i < 16; i++) begin
       credit_returns[i] = 0;
@@ -443,6 +445,7 @@ module ag_tb_mon
     if (hdr.ack_kind != ACK_NONE) begin
       ack_seen = 1;
       ack_seq_last = hdr.ack_seq;
+      ack_at_last = flit_start;
     end
   endfunction
 

@@ -96,7 +96,16 @@ module ag_tb_phy
     now++;
     for (int d = 0; d < NumDirs; d++) begin
       tx_word = (d == 0) ? a_lane_tx_i : b_lane_tx_i;
+      word_serial[d] = -1;
       tx_word = inject_flit_error(d, tx_word);
+      for (int j = 3; j > 0; j--) begin
+        hist_serial[d][j] = hist_serial[d][j-1];
+        hist_lanes[d][j]  = hist_lanes[d][j-1];
+        hist_marker[d][j] = hist_marker[d][j-1];
+      end
+      hist_serial[d][0] = word_serial[d];
+      hist_lanes[d][0]  = trk_lanes[d];
+      hist_marker[d][0] = word_marker[d];
       delay = (wire_delay[d] < 1) ? 1 : ((wire_delay[d] > MaxDelay - 1) ? MaxDelay - 1 : wire_delay[d]);
       for (int p = 0; p < NumLanes; p++) begin
         history[d][p][3] = history[d][p][2];
@@ -104,11 +113,12 @@ module ag_tb_phy
         history[d][p][1] = history[d][p][0];
         history[d][p][0] = tx_word[p];
         word = skewed(d, p);
-        if (error_ppm[d][p] != 0) begin
+        if (error_ppm[d][p] != 0 && errors_allowed(d)) begin
           for (int i = 0; i < LaneW; i++) begin
             if ($urandom % 1000000 < error_ppm[d][p]) begin
               word[i] = !word[i];
               bit_errors[d]++;
+              note_bit_error(d, p, i);
             end
           end
         end
@@ -298,6 +308,103 @@ module ag_tb_phy
     end
   end
 
+  // CORRUPTED FLITS
+  // Every flit on the sending side gets a serial number. A bit error is traced back through the skew stage to
+  // the sent word it hit, so a flit counts as corrupted when a bit of one of its words on an active lane was
+  // flipped, here or by the targeted injection. A flit that the sender cut short at a link exit is kept apart,
+  // because its receiver drops it without a count.
+  bit errors_flit_mode_only[NumDirs];      // bit errors only while the receiving die's own lanes carry flits
+  longint unsigned flit_mode_since[NumDirs];  // first flit word of the sending die's current flit mode, 0 off
+  int unsigned serial_next[NumDirs];
+  int unsigned trk_serial[NumDirs];
+  bit trk_open[NumDirs];                   // a flit is partly sent
+  int unsigned serial_done[NumDirs];       // flits below this serial are finished, whole or cut
+  int word_serial[NumDirs];                // flit of the word sent in this cycle, -1 for none
+  logic [NumLanes-1:0] word_marker[NumDirs];  // lanes carrying a marker in this cycle
+  int hist_serial[NumDirs][4];             // the same for the words in the skew history
+  logic [NumLanes-1:0] hist_lanes[NumDirs][4];
+  logic [NumLanes-1:0] hist_marker[NumDirs][4];
+  bit corrupt_set[NumDirs][int unsigned];  // serials of corrupted flits
+  bit cut_set[NumDirs][int unsigned];      // serials of flits cut short
+  int unsigned flits_corrupted[NumDirs];
+  int unsigned marker_bit_errors[NumDirs][NumLanes];  // flipped marker bits by sending physical lane
+
+  initial begin
+    for (int d = 0; d < NumDirs; d++) begin
+      errors_flit_mode_only[d] = 0;
+      flit_mode_since[d] = 0;
+      serial_next[d] = 0;
+      trk_serial[d] = 0;
+      trk_open[d] = 0;
+      serial_done[d] = 0;
+      word_serial[d] = -1;
+      word_marker[d] = '0;
+      flits_corrupted[d] = 0;
+      for (int j = 0; j < 4; j++) begin
+        hist_serial[d][j] = -1;
+        hist_lanes[d][j] = '0;
+        hist_marker[d][j] = '0;
+      end
+      for (int p = 0; p < NumLanes; p++) marker_bit_errors[d][p] = 0;
+    end
+  end
+
+  // Lanes of the receiving die carry flits, and have done so long enough that a flit starting now on this
+  // direction reaches it after its own flit mode began.
+  localparam int unsigned FlitModeMargin = 64;
+
+  function automatic bit errors_allowed(input int unsigned dir);
+    if (!errors_flit_mode_only[dir]) return 1;
+    return trk_flit[1-dir] && flit_mode_since[1-dir] != 0 && now > flit_mode_since[1-dir] + longint'(FlitModeMargin);
+  endfunction
+
+  bit trace;                               // +phy_trace prints every corrupted flit
+
+  initial trace = $test$plusargs("phy_trace");
+
+  function automatic void note_corrupt(input int unsigned dir, input int unsigned serial);
+    if (corrupt_set[dir].exists(serial)) return;
+    corrupt_set[dir][serial] = 1;
+    flits_corrupted[dir]++;
+    if (trace)
+      $display("cycle %0d: PHY %s corrupts flit %0d, receiving lanes in flit mode since %0d", now, dir_name(dir),
+               serial, flit_mode_since[1-dir]);
+  endfunction
+
+  function automatic void flit_cut(input int unsigned dir);
+    if (!trk_open[dir]) return;
+    if (trace) $display("cycle %0d: PHY %s flit %0d cut short", now, dir_name(dir), trk_serial[dir]);
+    cut_set[dir][trk_serial[dir]] = 1;
+    trk_open[dir] = 0;
+    serial_done[dir] = trk_serial[dir] + 1;
+  endfunction
+
+  // Skewed bit i of lane p is serial bit 3 * LaneW - shift + i of the history, so it came from the word sent
+  // 3 - (3 * LaneW - shift + i) / LaneW cycles ago.
+  function automatic void note_bit_error(input int unsigned dir, input int unsigned lane, input int unsigned bit_index);
+    int unsigned shift;
+    int unsigned age;
+    shift = (skew[dir][lane] > MaxSkew) ? MaxSkew : skew[dir][lane];
+    age = 3 - (3 * LaneW - shift + bit_index) / LaneW;
+    if (hist_serial[dir][age] >= 0 && hist_lanes[dir][age][lane]) note_corrupt(dir, hist_serial[dir][age]);
+    if (hist_marker[dir][age][lane]) marker_bit_errors[dir][lane]++;
+  endfunction
+
+  // corrupted flits sent whole, and those cut short, among the finished flits
+  function automatic int unsigned corrupted_whole(input int unsigned dir);
+    int unsigned count;
+    count = 0;
+    foreach (corrupt_set[dir][serial]) if (serial < serial_done[dir] && !cut_set[dir].exists(serial)) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned corrupted_cut(input int unsigned dir);
+    int unsigned count;
+    count = 0;
+    foreach (corrupt_set[dir][serial]) if (cut_set[dir].exists(serial)) count++;
+    return count;
+  endfunction
+
   // corrupt the next count flits of one kind, optionally one payload sequence or credit class
   function automatic void corrupt_next(input int unsigned dir, input int kind, input int seq, input int unsigned count,
                                        input int unsigned skip = 0);
@@ -381,6 +488,8 @@ module ag_tb_phy
 
     // marker cycle
     if ($countones(markers) >= 4) begin
+      flit_cut(dir);
+      word_marker[dir] = markers;
       cw = ctrl_word_t'(word[lane0 == NumLanes ? 0 : lane0]);
       trk_flit[dir] = cw.check[7];
       trk_lanes[dir] = markers;
@@ -392,11 +501,22 @@ module ag_tb_phy
       trk_hit[dir] = 0;
       return word;
     end
+    word_marker[dir] = '0;
     if (word == '0) begin
+      flit_cut(dir);
+      if (trk_flit[dir]) flit_mode_since[dir] = 0;
       trk_flit[dir] = 0;
       return word;
     end
     if (!trk_flit[dir] || 2 * nak_lanes > trk_width[dir]) return word;
+    if (flit_mode_since[dir] == 0) flit_mode_since[dir] = now;
+
+    // serial of the flit this word belongs to
+    if (trk_words[dir] == 0) begin
+      trk_serial[dir] = serial_next[dir]++;
+      trk_open[dir] = 1;
+    end
+    word_serial[dir] = int'(trk_serial[dir]);
 
     // data word of a flit
     key = scr_key(trk_scr0[dir]);
@@ -444,8 +564,13 @@ module ag_tb_phy
     if (trk_hit[dir] && trk_words[dir] == trk_hit_word[dir]) begin
       word[trk_hit_lane[dir]][trk_hit_bit[dir]] = !word[trk_hit_lane[dir]][trk_hit_bit[dir]];
       trk_hit[dir] = 0;
+      note_corrupt(dir, trk_serial[dir]);
     end
     trk_words[dir] = (trk_words[dir] + 1) % (64 / trk_width[dir]);
+    if (trk_words[dir] == 0) begin
+      trk_open[dir] = 0;
+      serial_done[dir] = trk_serial[dir] + 1;
+    end
     return word;
   endfunction
 

@@ -431,6 +431,9 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_lanes_oneway.svh"
   `include "tests/ag_tb_test_replay_ber.svh"
 
+  // credit mirror, whose helpers the replay credit test uses
+  `include "tests/ag_tb_test_credit_mirror.svh"
+
   // replay
   `include "tests/ag_tb_test_replay.svh"
   `include "tests/ag_tb_test_replay_hold.svh"
@@ -457,6 +460,9 @@ class ag_tb_tests;
 
   // lane delay
   `include "tests/ag_tb_test_lane_delay.svh"
+
+  // error counters
+  `include "tests/ag_tb_test_error_counts.svh"
 
   // DISPATCH
   task automatic run_test(input string name);
@@ -594,6 +600,13 @@ class ag_tb_tests;
       "lane_delay_x16":  test_lane_delay(WIDTH_X16);
       "lane_delay_x8":   test_lane_delay(WIDTH_X8);
       "lane_delay_x4":   test_lane_delay(WIDTH_X4);
+
+      // error counters
+      "counts_clean":    test_counts_clean();
+      "counts_crc":      test_counts_crc();
+
+      // credit mirror
+      "regs_mirror":     test_regs_mirror();
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

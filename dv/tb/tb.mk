@@ -91,10 +91,15 @@ TB_TESTS += det_writes_x16:521 det_writes_x4:522
 # lane delay, equal both ways
 TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x8:604 lane_delay_x4:605 lane_delay_x4:606
 
+# error counters after retrains and resets, and against the flits the PHY model corrupts
+TB_TESTS += counts_clean:701 counts_crc:702
+
+# credit mirror registers
+TB_TESTS += regs_mirror:173
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL :=
+TB_KNOWN_FAIL := counts_clean:701 counts_crc:702
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.

@@ -358,8 +358,14 @@ task automatic test_replay_credit();
   int unsigned prior;
   longint unsigned start;
   replay_counts_t counts[NumDies];
+  credit_advert_t advert[NumDies];
+  int unsigned free[2][NumClasses];
+  int unsigned shared[2][NumClasses];
+  int unsigned pools_free[2];
+  int unsigned sent;
   bring_up(1'b0, 0, 1'b0, WIDTH_X16);
   reg_write(DieA, RegCrcThresh, 32'h0000_1000);
+  for (int d = 0; d < NumDies; d++) read_advert(d, advert[d]);
   reg_read(DieB, RegCredit0 + 12'(16 * CLS_CRSP + 8), head_credit);
   reg_read(DieB, RegCredit0 + 12'(16 * CLS_CRSP + 12), data_credit);
   reg_read(DieB, RegPoolActive, pool);
@@ -400,9 +406,15 @@ task automatic test_replay_credit();
   end
   reg_read(DieB, RegStatus, status);
   reg_read(DieB, RegDataUsed, data_used);
+
+  // the sender's mirror of B's stores shows the same fill, and every credit back after the drain
+  mirror_fill(advert[DieB], int'(CLS_CRSP), free, shared, pools_free, sent);
+  check_mirror("behind the stalled response port", DieA, free, shared, pools_free);
   g_die[0].g_coh[2].u_src.enable = 0;
   g_die[1].g_coh[2].u_sink.ready_pct = 100;
   drain(40000);
+  check_mirror_rest("after the drain", DieA, advert[DieB]);
+  check_mirror_rest("after the drain", DieB, advert[DieA]);
   for (int d = 0; d < NumDies; d++) read_replay_counts(d, counts[d]);
   check_replay_counts(counts);
   health_check(0);
@@ -580,8 +592,9 @@ endtask
 
 // DIE RESET COUNTS
 // The surviving die counts every transfer it accepted before its cold link-up that was not in a payload flit
-// acknowledged to it. The last ack to reach it is in the last whole flit the reset die sent, and the messages
-// in acknowledged flits are the ones counted on its lanes minus those in the flits from that ack on.
+// acknowledged to it. The last ack to reach it is the later of the last whole flit the reset die sent and
+// any nak word it sent after that flit began, and the messages in acknowledged flits are the ones counted on
+// its lanes minus those in the flits from that ack on.
 localparam int unsigned ChanClass[NumChans] = '{int'(CLS_STREAM), int'(CLS_CREQ), int'(CLS_CSNP), int'(CLS_CRSP)};
 
 int unsigned reset_expect_stream;
@@ -598,6 +611,8 @@ logic [31:0] reset_cut_header;
 int unsigned reset_naks;
 int unsigned reset_cut_words;
 logic [7:0] reset_new_seq;
+bit reset_ack_by_nak;
+int unsigned reset_unacked_zero;
 
 task automatic reset_snapshot(input int unsigned die);
   int unsigned peer;
@@ -614,6 +629,22 @@ task automatic reset_snapshot(input int unsigned die);
   reset_cut_words = (die == 0) ? u_mon_ab.cut_words : u_mon_ba.cut_words;
   reset_naks = (die == 0) ? u_mon_ab.nak_log.size() : u_mon_ba.nak_log.size();
   reset_ack_valid = (die == 0) ? u_mon_ab.ack_seen : u_mon_ba.ack_seen;
+  reset_ack_by_nak = 0;
+  if (die == 0) begin
+    foreach (u_mon_ab.nak_log[i])
+      if (!reset_ack_valid || u_mon_ab.nak_log[i].at > u_mon_ab.ack_at_last) begin
+        reset_ack = u_mon_ab.nak_log[i].seq;
+        reset_ack_valid = 1;
+        reset_ack_by_nak = 1;
+      end
+  end else begin
+    foreach (u_mon_ba.nak_log[i])
+      if (!reset_ack_valid || u_mon_ba.nak_log[i].at > u_mon_ba.ack_at_last) begin
+        reset_ack = u_mon_ba.nak_log[i].seq;
+        reset_ack_valid = 1;
+        reset_ack_by_nak = 1;
+      end
+  end
   if (peer == 0) begin
     while (u_mon_ab.mode == 3) @(posedge clk);
     for (int c = 0; c < NumChans; c++) begin
@@ -621,6 +652,7 @@ task automatic reset_snapshot(input int unsigned die);
       reset_unacked[c] = reset_ack_valid ? u_mon_ab.unacked_msgs(ack_next(reset_ack), ChanClass[c]) : reset_sent[c];
     end
     reset_unacked_next = u_mon_ab.unacked_msgs(ack_next(reset_ack) + 8'd1, ChanClass[ChStream]);
+    reset_unacked_zero = u_mon_ab.unacked_msgs(8'd0, ChanClass[ChStream]);
     reset_new_seq = u_mon_ab.new_seq;
   end else begin
     while (u_mon_ba.mode == 3) @(posedge clk);
@@ -629,6 +661,7 @@ task automatic reset_snapshot(input int unsigned die);
       reset_unacked[c] = reset_ack_valid ? u_mon_ba.unacked_msgs(ack_next(reset_ack), ChanClass[c]) : reset_sent[c];
     end
     reset_unacked_next = u_mon_ba.unacked_msgs(ack_next(reset_ack) + 8'd1, ChanClass[ChStream]);
+    reset_unacked_zero = u_mon_ba.unacked_msgs(8'd0, ChanClass[ChStream]);
     reset_new_seq = u_mon_ba.new_seq;
   end
   reset_snapped = 1;
@@ -654,11 +687,13 @@ task automatic check_reset_drops(input int unsigned die, input logic [31:0] drop
   for (int c = ChReq; c <= ChRsp; c++) reset_expect_coh += old_epoch[c] - (reset_sent[c] - reset_unacked[c]);
   if (dropped[peer] != reset_expect_stream)
     tb_error($sformatf({"die %s: CNT_DROPPED %0d, expected %0d (%0d beats accepted before its cold link-up, %0d ",
-                        "sent in new flits, %0d of them not acknowledged at ack %0d, %0d at ack %0d, next new %0d, ",
-                        "%0d accepted when the reset began, header %08h of a flit cut after %0d words, %0d nak words)"},
+                        "sent in new flits, %0d of them not acknowledged at ack %0d%s, %0d at ack %0d, %0d from ",
+                        "sequence 0, next new %0d, %0d accepted when the reset began, header %08h of a flit cut ",
+                        "after %0d words, %0d nak words)"},
                        die_name(peer),
                        dropped[peer], reset_expect_stream, old_epoch[ChStream], reset_sent[ChStream],
-                       reset_unacked[ChStream], reset_ack, reset_unacked_next, reset_ack + 8'd1, reset_new_seq,
+                       reset_unacked[ChStream], reset_ack, reset_ack_by_nak ? " of a nak word" : "",
+                       reset_unacked_next, reset_ack + 8'd1, reset_unacked_zero, reset_new_seq,
                        reset_accepted[ChStream], reset_cut_header, reset_cut_words, reset_naks));
   if (coh_lost[peer] != reset_expect_coh)
     tb_error($sformatf({"die %s: CNT_COH_LOST %0d, expected %0d (accepted before its cold link-up %0d/%0d/%0d, sent in ",
