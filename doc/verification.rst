@@ -247,7 +247,7 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - 501 to 504
      - die A in deterministic mode at ``DET_N`` equal to ``TRAINED_MIN`` (x16 at a 28-cycle wire, x8 at 20,
        x4 at 1, and x16 at 10 with ``STREAM_SHARE`` 1), saturating stream and one-slot coherence traffic both
-       ways: ``TRAINED_MIN`` equal to the sum of the terms in the microarchitecture document, at most
+       ways: ``TRAINED_MIN`` equal to the formula of the specification (Trained minimum), at most
        ``STREAM_SHARE`` beats accepted in any flit time, the flag and due time (acceptance time plus
        ``DET_N``) of every beat as die B's flit unit extracts it, no beat later there than ``TRAINED_MIN``
        less ``DetReleaseLat``, the stream at least 90% of its share and coherence at least 80% of the
@@ -594,7 +594,8 @@ sideband.
        histogram, AXI results, wall time
    * - ``det_min_x16``, ``det_min_x8``, ``det_min_x4``
      - 411 to 413
-     - review findings R3 and R4: the shortest wire, ``DET_N`` at ``max(24, TRAINED_MIN)``, die A's stream at
+     - review findings R3 and R4: the shortest wire, ``TRAINED_MIN`` of both dies equal to the formula of
+       the specification, ``DET_N`` at ``max(24, TRAINED_MIN)``, die A's stream at
        full rate beside its coherence responses and the R and B responses to die B's AXI reads and writes,
        for six marker intervals of 4,096 cycles. In every window of 2,000 cycles at least one AXI R beat, one
        B response and one coherence response must reach die B, at least four flit-mode markers must pass, and

@@ -187,6 +187,25 @@ task automatic det_program(input int unsigned die, input bit refusals, input bit
   allowed = 1;
 endtask
 
+// TRAINED_MIN of the specification: D + r + 4B + 14, with D the one-way delay, r bit 0 of the round trip and
+// B the beat time
+function automatic int unsigned det_trained_min(input width_e width, input logic [31:0] rtt_value);
+  int unsigned value;
+  value = int'(rtt_value[31:16]) + int'(rtt_value[0]) + int'(width_cycles(width)) + 14;
+  return (value > 255) ? 255 : value;
+endfunction
+
+task automatic det_trained_min_check(input int unsigned die, input width_e width);
+  logic [31:0] rtt_value;
+  logic [31:0] data;
+  reg_read(die, RegRtt, rtt_value);
+  reg_read(die, RegTrainedMin, data);
+  if (data != det_trained_min(width, rtt_value))
+    tb_error($sformatf("die %s: TRAINED_MIN %0d, expected %0d from one_way %0d and round trip %0d at x%0d",
+                       die_name(die), data, det_trained_min(width, rtt_value), rtt_value[31:16], rtt_value[15:0],
+                       width_lanes(width)));
+endtask
+
 // Acceptance opens once the closure of a lowered N has passed, at most 40 cycles.
 task automatic det_open_check(input int unsigned die);
   logic [31:0] data;
@@ -362,6 +381,8 @@ task automatic test_det_min(input width_e width);
   int unsigned flagged;
   det_wall_start = ag_tb_wall_seconds();
   det_bring_up(width, 2);
+  det_trained_min_check(DieA, width);
+  det_trained_min_check(DieB, width);
   det_program(DieA, 1'b1, 1'b1, allowed);
   if (!allowed) tb_error($sformatf("x%0d: TRAINED_MIN %0d above 64 on the shortest wire", width_lanes(width),
                                    det_tm[DieA]));

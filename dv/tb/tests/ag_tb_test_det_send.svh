@@ -19,7 +19,6 @@ endtask
 task automatic test_det_send(input width_e width, input int unsigned wire_cycles, input int unsigned share);
   logic [31:0] value;
   logic [31:0] ctrl;
-  int unsigned beat;
   int unsigned flit_time;
   int unsigned trained_min;
   int unsigned expected_min;
@@ -52,12 +51,11 @@ task automatic test_det_send(input width_e width, input int unsigned wire_cycles
   wait_link_up(200000, linkup_cycles);
   check_link_shape(width_lanes(width));
 
-  // the trained minimum from the terms of the microarchitecture document
-  beat = int'(width_cycles(width)) / 4;
+  // the trained minimum of the specification
   flit_time = int'(width_cycles(width));
   reg_read(DieA, RegRtt, value);
   one_way = int'(value[31:16]);
-  expected_min = 3 + 1 + 2 * beat + 3 + one_way + value[0] + flit_time + 3 + DetReleaseLat;
+  expected_min = det_trained_min(width, value);
   reg_read(DieA, RegTrainedMin, value);
   trained_min = value;
   if (trained_min != expected_min)
