@@ -201,7 +201,7 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - stream goodput with full TKEEP at least 95% of 0.75 beats per cycle (122.88 Gb/s)
      - beats per cycle, Gb/s
    * - ``reset_a``, ``reset_b``
-     - 61, 62
+     - 61 and 6101, 62 and 6209
      - reset of one die under stream and coherence traffic, APB read started with the reset release (two wait
        states, reset values), peer seen down, both up again, cold start (payload sequence 0 both ways), traffic
        resumes (500 transfers per direction), loss rules and ``CNT_ABORTED``
@@ -467,7 +467,8 @@ traffic with the wire drawn from 34 to 40 cycles and the sideband at 8 cycles in
 die's first training message then reaches the survivor some 30 cycles ahead of the last flits it sent. Those
 flits arrive whole before the cold link-up, so their acks count by the reset table of the specification.
 ``CNT_DROPPED`` and ``CNT_COH_LOST`` of the survivor must equal the transfers accepted before its cold
-link-up less those acknowledged in the last ack on the reset die's lanes, and both stay zero on the reset
+link-up less those acknowledged in the last ack on the reset die's lanes (the header of its last whole flit,
+or a nak word sent after that flit began), and both stay zero on the reset
 die. ``CNT_ABORTED`` must match the abort beats seen, ``CNT_LATE`` must be zero, and ``CNT_AXI_SLVERR`` and
 ``CNT_AXI_WFILL`` must match the AXI model. The plusarg ``+sb_delay=N`` runs the same stimulus with a slower
 sideband for comparison.

@@ -84,7 +84,7 @@ function automatic void mirror_fill(input credit_advert_t advert, input int unsi
   end
 endfunction
 
-// send coherence responses with data from die A until die B's stalled port holds all they may take
+// send coherence responses with data from die A until die B's stalled port takes no more
 task automatic mirror_stall_fill(output int unsigned taken);
   int unsigned prior;
   longint unsigned start;
@@ -118,6 +118,7 @@ task automatic test_regs_mirror();
   int unsigned taken;
   int unsigned left[2];
   logic [31:0] value;
+  logic [31:0] data_used;
   int unsigned waits;
   longint unsigned relink;
 
@@ -173,10 +174,14 @@ task automatic test_regs_mirror();
   check_mirror_rest("after a cold link-up", DieB, advert[DieA]);
 
   // taken under a stalled response port, returned once it drains
+  // The port's output queue takes a few more messages, whose credits come back, so the far stores show the fill.
   mirror_stall_fill(taken);
   mirror_fill(advert[DieB], int'(CLS_CRSP), free, shared, pool, sent);
-  if (taken != sent)
-    tb_error($sformatf("die A sent %0d responses into the stalled port, its credits allow %0d", taken, sent));
+  reg_read(DieB, RegStatus, value);
+  reg_read(DieB, RegDataUsed, data_used);
+  if (int'(value[24:16]) != sent || int'(data_used[8:0]) != sent)
+    tb_error($sformatf("die B holds %0d head and %0d data entries behind its stalled response port, expected %0d",
+                       value[24:16], data_used[8:0], sent));
   check_mirror("under the stalled response port", DieA, free, shared, pool);
   g_die[1].g_coh[2].u_sink.ready_pct = 100;
   drain(20000);

@@ -113,10 +113,10 @@ task automatic test_det_send(input width_e width, input int unsigned wire_cycles
   coh_floor = real'(((int'(width_msg_cap(width)) - int'(share)) < (15 - 5 * int'(share))) ?
                     (int'(width_msg_cap(width)) - int'(share)) : (15 - 5 * int'(share))) / real'(flit_time);
   figures = $sformatf({"width=x%0d wire=%0d one_way=%0d share=%0d trained_min=%0d N=%0d flagged=%0d ",
-                       "stream=%.3f/cycle coh=%.3f/cycle (floor %.3f) worst accept-to-far-message=%0d ",
+                       "stream=%.3f/cycle coh=%.3f/cycle (floor %.3f) worst accept-to-far-message=%0d (bound %0d) ",
                        "most per flit time=%0d %s"},
                       width_lanes(width), wire_cycles, one_way, share, trained_min, n, flagged, flagged_rate, others_rate,
-                      coh_floor, worst, most_in_window, traffic_figures());
+                      coh_floor, worst, trained_min - DetReleaseLat, most_in_window, traffic_figures());
 
   if (most_in_window > share)
     tb_error($sformatf("die A: %0d beats accepted within %0d cycles, STREAM_SHARE %0d", most_in_window,
