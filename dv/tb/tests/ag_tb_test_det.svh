@@ -187,11 +187,11 @@ task automatic det_program(input int unsigned die, input bit refusals, input bit
   allowed = 1;
 endtask
 
-// TRAINED_MIN of the specification: D + r + 4B + 14, with D the one-way delay, r bit 0 of the round trip and
+// TRAINED_MIN of the specification: D + r + 4B + 13, with D the one-way delay, r bit 0 of the round trip and
 // B the beat time
 function automatic int unsigned det_trained_min(input width_e width, input logic [31:0] rtt_value);
   int unsigned value;
-  value = int'(rtt_value[31:16]) + int'(rtt_value[0]) + int'(width_cycles(width)) + 14;
+  value = int'(rtt_value[31:16]) + int'(rtt_value[0]) + int'(width_cycles(width)) + 13;
   return (value > 255) ? 255 : value;
 endfunction
 

@@ -191,7 +191,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register, so `regs_mirror` and `replay_credit` fail | The specification gives the credit mirror registers (`HEAD_MIRRORc`, `DATA_MIRRORc`, `POOL_MIRROR`), which this design does not map. `regs_mirror` (seed 173) and `replay_credit` (seed 323), which reads the sender's mirror beside the far stores, stop at the first PSLVERR. Both are in `TB_KNOWN_FAIL`. |
-| The trained minimum is that of the longer stream path, so `det_min_*` and `det_send_*` fail | The specification's trained minimum is D + r + 4B + 14 (B the beat time), for the shortened deterministic stream path, while this design gives D + r + 20, 26 and 38 at x16, x8 and x4. `det_min_x16`, `det_min_x8`, `det_min_x4` and the four `det_send` tests compare `TRAINED_MIN` with the formula and are in `TB_KNOWN_FAIL`. |
+| The trained minimum is that of the longer stream path, so `det_min_*` and `det_send_*` fail | The specification's trained minimum is D + r + 4B + 13 (B the beat time), for the shortened deterministic stream path, while this design gives D + r + 20, 26 and 38 at x16, x8 and x4. `det_min_x16`, `det_min_x8`, `det_min_x4` and the four `det_send` tests compare `TRAINED_MIN` with the formula and are in `TB_KNOWN_FAIL`. |
 | The survivor of a die reset counts too few drops when its unacknowledged flits cross sequence 0 | `reset_b` on seed 6209 (in `TB_KNOWN_FAIL`): die A's last ack from die B is 242 and its next new flit 17, and die A counts `CNT_DROPPED` 24 and `CNT_COH_LOST` 58 where the reset table of the specification gives 34 and 98. The count matches the beats never sent plus those in flits from sequence 0 on, as if the cold link-up's expected sequence 0 acknowledged flits 242 to 255. The other 19 new seeds of `reset_a` and `reset_b` pass. |
 | Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
