@@ -191,10 +191,14 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
 | Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
-| After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
+| After the flit states end the receive lanes stay in flit mode for 64 cycles, so `counts_clean` and `counts_crc` fail | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped are then counted as CRC errors at every retrain and peer reset, against the specification's rule that only errors on words the peer sent count. With no bit error on the lanes, `counts_clean` (seed 701) reads `CNT_CRC` 1 on die A after a register retrain of die A, and on seed 1001 2 to 50 more on a die after each retrain, cleared and set `CTRL.link_en` and die reset. `counts_crc` (seed 702) reads `CNT_CRC` 127 and 148 after a register retrain where the PHY model corrupted 121 and 129 flits sent whole (on seed 1002 also one below on a die just reset). Both are in `TB_KNOWN_FAIL`. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
+| An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
+| The sender's credit mirror is not shown in any register, so `regs_mirror` and `replay_credit` fail | The specification gives the credit mirror registers (`HEAD_MIRRORc`, `DATA_MIRRORc`, `POOL_MIRROR`), which this design does not map. `regs_mirror` (seed 173) and `replay_credit` (seed 323), which reads the sender's mirror beside the far stores, stop at the first PSLVERR. Both are in `TB_KNOWN_FAIL`. |
+| The trained minimum is that of the longer stream path, so `det_min_*` and `det_send_*` fail | The specification's trained minimum is D + r + 4B + 13 (B the beat time), for the shortened deterministic stream path, while this design gives D + r + 20, 26 and 38 at x16, x8 and x4. `det_min_x16`, `det_min_x8`, `det_min_x4` and the four `det_send` tests compare `TRAINED_MIN` with the formula and are in `TB_KNOWN_FAIL`. |
+| The survivor of a die reset counts too few drops when its unacknowledged flits cross sequence 0 | `reset_b` on seed 6209 (in `TB_KNOWN_FAIL`): die A's last ack from die B is 242 and its next new flit 17, and die A counts `CNT_DROPPED` 24 and `CNT_COH_LOST` 58 where the reset table of the specification gives 34 and 98. The count matches the beats never sent plus those in flits from sequence 0 on, as if the cold link-up's expected sequence 0 acknowledged flits 242 to 255. The other 19 new seeds of `reset_a` and `reset_b` pass. |
 | Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
