@@ -1098,6 +1098,205 @@ written to ``build/coverage/annotated``. The target fails when
 * a cover point listed below has a count of zero, or the design holds a cover point that is not listed,
 * an exclusion matches no point, or a point excluded as unreachable has been hit.
 
+Figures
+~~~~~~~
+
+These are the figures of ``make coverage`` on the 106 top-level and 46 unit runs of this release. Every module
+reaches 90% of its lines and of its branches except ``ag_det_bound``, whose one branch missed is the saturation
+of ``TRAINED_MIN`` (see the README's known issues). ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
+because they hold only instances, plain assignments and functions of constants, and the only counters of the
+two CRC modules are in the excluded functions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 26 20
+
+   * - Module
+     - Lines
+     - Branches
+     - Excluded points
+   * - ``ag_arb``
+     - 100.0% (29 of 29)
+     - 100.0% (34 of 34)
+     - 0
+   * - ``ag_axi_mgr``
+     - 100.0% (32 of 32)
+     - 100.0% (31 of 31)
+     - 0
+   * - ``ag_axi_sub``
+     - 100.0% (28 of 28)
+     - 100.0% (32 of 32)
+     - 0
+   * - ``ag_axi_track``
+     - 100.0% (24 of 24)
+     - 100.0% (24 of 24)
+     - 0
+   * - ``ag_coh_class``
+     - 100.0% (9 of 9)
+     - 100.0% (12 of 12)
+     - 0
+   * - ``ag_crc32_part``
+     - none
+     - none
+     - 0
+   * - ``ag_crc32_shift``
+     - none
+     - none
+     - 0
+   * - ``ag_credit_rx``
+     - 100.0% (25 of 25)
+     - 96.4% (27 of 28)
+     - 4
+   * - ``ag_credit_tx``
+     - 100.0% (21 of 21)
+     - 100.0% (30 of 30)
+     - 2
+   * - ``ag_det_bound``
+     - 100.0% (8 of 8)
+     - 88.9% (8 of 9)
+     - 12
+   * - ``ag_flit``
+     - 100.0% (4 of 4)
+     - 100.0% (7 of 7)
+     - 0
+   * - ``ag_flit_extract``
+     - 100.0% (19 of 19)
+     - 100.0% (19 of 19)
+     - 0
+   * - ``ag_flit_pack``
+     - 100.0% (31 of 31)
+     - 100.0% (45 of 45)
+     - 0
+   * - ``ag_flit_recv``
+     - 100.0% (70 of 70)
+     - 100.0% (85 of 85)
+     - 0
+   * - ``ag_flit_send``
+     - 100.0% (77 of 77)
+     - 100.0% (83 of 83)
+     - 0
+   * - ``ag_lane``
+     - 100.0% (22 of 22)
+     - 100.0% (24 of 24)
+     - 0
+   * - ``ag_lane_deskew``
+     - 100.0% (38 of 38)
+     - 100.0% (33 of 33)
+     - 0
+   * - ``ag_lane_destripe``
+     - 100.0% (52 of 52)
+     - 97.8% (45 of 46)
+     - 0
+   * - ``ag_lane_rx``
+     - 97.1% (33 of 34)
+     - 97.9% (46 of 47)
+     - 0
+   * - ``ag_lane_tx``
+     - 100.0% (44 of 44)
+     - 98.5% (64 of 65)
+     - 10
+   * - ``ag_msg_fifo``
+     - 100.0% (13 of 13)
+     - 100.0% (18 of 18)
+     - 0
+   * - ``ag_pkg``
+     - none
+     - none
+     - 0
+   * - ``ag_proto``
+     - none
+     - none
+     - 0
+   * - ``ag_ram_1p``
+     - none
+     - none
+     - 0
+   * - ``ag_ram_1r1w``
+     - 100.0% (3 of 3)
+     - 100.0% (6 of 6)
+     - 0
+   * - ``ag_regs``
+     - 95.3% (123 of 129)
+     - 94.2% (130 of 138)
+     - 0
+   * - ``ag_replay``
+     - 100.0% (47 of 47)
+     - 100.0% (58 of 58)
+     - 0
+   * - ``ag_replay_rx``
+     - 100.0% (11 of 11)
+     - 100.0% (17 of 17)
+     - 0
+   * - ``ag_rst_sync``
+     - 100.0% (3 of 3)
+     - 100.0% (2 of 2)
+     - 0
+   * - ``ag_rxbuf``
+     - 100.0% (38 of 38)
+     - 100.0% (40 of 40)
+     - 2
+   * - ``ag_scrambler``
+     - 100.0% (7 of 7)
+     - 100.0% (5 of 5)
+     - 0
+   * - ``ag_sideband``
+     - 100.0% (18 of 18)
+     - 94.4% (17 of 18)
+     - 0
+   * - ``ag_stream``
+     - 100.0% (10 of 10)
+     - 100.0% (12 of 12)
+     - 0
+   * - ``ag_time``
+     - 100.0% (18 of 18)
+     - 100.0% (26 of 26)
+     - 0
+   * - ``ag_time_count``
+     - 100.0% (8 of 8)
+     - 100.0% (7 of 7)
+     - 0
+   * - ``ag_time_release``
+     - 100.0% (16 of 16)
+     - 100.0% (25 of 25)
+     - 0
+   * - ``ag_time_sync``
+     - 100.0% (39 of 39)
+     - 98.1% (52 of 53)
+     - 0
+   * - ``ag_top``
+     - 100.0% (1 of 1)
+     - 100.0% (2 of 2)
+     - 0
+   * - ``ag_train``
+     - 97.0% (96 of 99)
+     - 95.8% (138 of 144)
+     - 0
+   * - ``ag_train_err``
+     - 100.0% (17 of 17)
+     - 100.0% (9 of 9)
+     - 0
+   * - ``ag_train_map``
+     - 100.0% (30 of 30)
+     - 100.0% (32 of 32)
+     - 0
+   * - ``ag_train_rtt``
+     - 100.0% (22 of 22)
+     - 93.8% (30 of 32)
+     - 0
+   * - ``ag_train_sb``
+     - 93.8% (15 of 16)
+     - 93.3% (14 of 15)
+     - 0
+   * - ``ag_wrr``
+     - 100.0% (13 of 13)
+     - 93.3% (14 of 15)
+     - 0
+   * - whole design
+     - 99.0% (1114 of 1125)
+     - 98.1% (1303 of 1328)
+     - 46
+
+
 Counting lines and branches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1122,13 +1321,64 @@ CRC matrix functions and every ``localparam``), carries no logic and is not coun
 or ``?:`` inside a loop once for all iterations, and so do the bound cover points. A point in a generate loop
 is one point for every copy.
 
-The list of uncounted ``?:`` was taken by a search of the design's sources for ``?`` against the counters in
-the data, and has to be kept by hand when the RTL changes.
+The report checks every source line of the design that holds a ``?`` against the counters in the data. A
+``?:`` that Verilator left without a counter must have a ``cond`` line in the exclusions file, which says
+whether its arms are counted by a bound cover point or why it carries no logic, and the target fails on one
+that has neither. The bound cover points themselves are written by hand, so a new ``?:`` of that kind needs a
+new pair in ``dv/coverage/arms``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage/exclusions.tsv`` with the file, the text of the source line, the
+points it takes, a claim and the reason. A line is found by its text with blanks squeezed, so exclusions
+survive moved lines, and an exclusion that matches no point fails the target. A point excluded with the claim
+``unreachable`` must keep a count of zero. No module was brought over 90% by an exclusion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Exclusion
+     - Points
+     - Reason
+   * - every ```ifndef SYNTHESIS`` region (``ag_arb``, ``ag_credit_rx``, ``ag_credit_tx``, ``ag_det_bound``,
+       ``ag_lane``, ``ag_lane_deskew``, ``ag_lane_rx``, ``ag_lane_tx``, ``ag_rxbuf``, ``ag_wrr``)
+     - 30
+     - assertion and cover code and the logic that feeds it, left out of synthesis. The cover points in these
+       regions are counted as cover points.
+   * - ``column_masks`` in ``ag_crc32_part``, ``advance``, ``rewind`` and ``row_masks`` in ``ag_crc32_shift``
+     - 16
+     - evaluated only for a ``localparam``, so their counters never run
+   * - 19 ``?:`` lines in ``ag_arb``, ``ag_rxbuf``, ``ag_regs``, ``ag_lane_rx``, ``ag_train_map``,
+       ``ag_flit_send``, ``ag_credit_tx``, ``ag_credit_rx`` and ``ag_top``
+     - none
+     - arms counted by the bound cover points instead
+   * - the ``?:`` of ``slot_byte`` in ``ag_pkg``, two ``localparam`` widths and a class parameter in
+       ``ag_credit_tx``
+     - none
+     - constant, no logic
+
+Build and run cost
+~~~~~~~~~~~~~~~~~~
+
+The counters slow the top-level testbench down. We ran three tests with the build without counters and the
+build with them side by side on the same machine, and the tests took 1.65 to 1.76 times the processor time
+(replay_goodput 23.1 s against 38.0 s, time_retrain 26.0 s against 44.5 s, coh_data_mix 9.7 s against 17.1 s).
+The build took 8.9 minutes of processor time without counters and 16.6 minutes with them, both at ``JOBS=2``
+without the compiler cache on a loaded machine, so this ratio is rough. A second build without counters for
+``make test-top`` would cost one more build and a second run of every test, which is more than the counters
+cost, so one build serves both. The planted-fault copies build with the same flags and take the unchanged
+objects from the compiler cache as before. The copy of row M08 took 259 of its 295 compiles (88 percent) from
+the cache and was killed by ``link_x16`` as before.
 
 Cover points
 ~~~~~~~~~~~~
 
-PLACEHOLDER
+These are the ``AG_COVER`` properties of the design, the test plan's cover points. There are no
+covergroups. A point inside a generate loop is one point for all its copies. Every point must be hit in
+``make coverage``, and the design may hold no point that is not listed here. The points that no test hits
+yet are given in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1345,8 +1595,9 @@ PLACEHOLDER
 CI
 --
 
-``make ci`` runs lint, elaboration, the unit and top-level tests and ``make mutants-ci`` in one make run under
-one job server of ``JOBS`` slots (all processors unless given). Every test run and every planted fault is a
+``make ci`` runs lint, elaboration, the unit and top-level tests, ``make mutants-ci`` and ``make coverage`` in
+one make run under one job server of ``JOBS`` slots (all processors unless given). Coverage reads the counts
+of the same test runs, so it adds only the merge and the report. Every test run and every planted fault is a
 target of its own, so the steps overlap and Verilator's C++ builds take their compile slots from the same
 server. Elaboration starts first, being the longest step that cannot be split. The runs follow in the order
 of ``.ci/times.tsv`` (``make ci-times`` writes it from the last runs), longest first, with runs that have no
