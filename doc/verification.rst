@@ -1098,6 +1098,10 @@ written to ``build/coverage/annotated``. The target fails when
 * a cover point listed below has a count of zero, or the design holds a cover point that is not listed,
 * an exclusion matches no point, or a point excluded as unreachable has been hit.
 
+A miss of the design as it stands is listed in ``COV_KNOWN_MISS`` in ``dv/coverage/coverage.mk`` and in the
+README's known issues, like a known test failure. It prints ``KNOWN-MISS`` and does not fail the target, and a
+listed miss that is met again fails it, so that the list only shrinks.
+
 Figures
 ~~~~~~~
 
