@@ -1500,6 +1500,119 @@ time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRA
      - 34
      - 37
 
+Stage budget
+^^^^^^^^^^^^
+
+Every register that a flagged beat passes from its acceptance on ``s_axis`` to the far ``m_axis`` is listed
+below, in order, with the cycles it adds at x16, x8 and x4. Stages that do not hold a whole flit add one cycle
+at every width. The last synthesis (see the synthesis notes) had no register-to-register path with less than
++1,494 ps of its 3,125 ps at WC, so each stage below had about half the cycle to spare. We merge stages only
+where the merged logic stays well inside the cycle, and the reason is given in the last column.
+
+.. list-table:: Sending die
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Register
+     - Cycles
+     - Why it is there
+   * - ``ag_msg_fifo`` of the stream class in ``ag_stream``
+     - 1
+     - ``s_axis`` is registered before any logic, because the port has 40% of the cycle as input delay. Not a
+       candidate.
+   * - kept slot of the packer image in ``ag_flit_pack``
+     - S
+     - The beat is picked from the queue head in the cycle after acceptance and waits in the image for the
+       choice. With a share of S the first beat of a window is accepted S + 1 cycles before the choice. A
+       kept pick could be written straight into the staged flit in the choice cycle (one cycle less), but
+       that puts the pick handshake of ``ag_proto``, ``ag_arb`` and ``ag_flit`` in front of the choice
+       multiplexer. If the lead registers the pick handshake, the window opens one cycle earlier for the
+       same flit, which costs one cycle on this path, unless the kept path bypasses the new register.
+   * - staged flit in ``ag_flit_send``
+     - 1
+     - Holds header, stamp and slots for the two CRC trees and the replay store. Not a candidate, because
+       CRC0 must be ready when beat 1 is loaded.
+   * - beat output register of ``ag_flit_send``
+     - 2B - 1 + m
+     - Beat 0 is loaded when the lane takes beat 3 of the flit before, so it waits up to 2B - 1 cycles for
+       the lane plus a marker. The flit was chosen as the lane took beat 2 at every width, which at x8 and x4
+       is 2B - 2 cycles before the CRC pipeline needs it. Candidate: choose 2B - 2 cycles later, so that the
+       choice is always two cycles ahead of the lane's take of beat 0 (2 cycles less at x8, 6 at x4).
+   * - beat register of ``ag_lane_tx``
+     - 1
+     - Holds the beat while its words are striped at x8 and x4. Removing it would move the lane's take to the
+       last word of a beat and break the launch prediction of ``ag_flit_send``. Not a candidate.
+   * - ``lane_tx_o`` register of ``ag_lane_tx``
+     - 1
+     - Output port register. Not a candidate.
+
+The nak word (one cycle) and the marker (one cycle) are not registers but can each stall the lane once between
+the choice and the launch.
+
+.. list-table:: Receiving die
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Register
+     - Cycles
+     - Why it is there
+   * - input register of ``ag_lane_rx``
+     - 1
+     - Input port register. Not a candidate.
+   * - ``window_q`` of ``ag_lane_rx``
+     - 1
+     - Keeps the word path in step with the registered offset search. The locked offset is a register, so
+       the aligned word can be taken from the live window (a 32-way barrel shift, five levels of 2:1
+       multiplexers). Candidate, one cycle.
+   * - aligned word of ``ag_lane_rx``
+     - 1
+     - Deskew input register. Not a candidate.
+   * - deskew FIFO entry of ``ag_lane_deskew``
+     - 1 (latest lane)
+     - The elastic store. The latest lane is written in one cycle and read in the next. Not a candidate.
+   * - deskew output register
+     - 1
+     - Convenience. The 8:1 read multiplexer (three levels) can feed the unmap AND-OR tree (five levels)
+       directly, so the unmap register catches both. Candidate, one cycle.
+   * - unmap register of ``ag_lane_destripe``
+     - 1
+     - Logical lanes with their marker and nak flags. Not a candidate, because the vote below needs
+       registered flags.
+   * - control register of ``ag_lane_destripe``, arrival pulse
+     - 1
+     - Majority vote and framing, registered before the descrambler. The vote is a 16-input count and a
+       compare (about 15 levels), the descrambler one XOR and the beat write enable a fan-out of 512. They fit
+       one cycle together. Candidate: vote, descramble and write the beat from the unmap register, and keep
+       the arrival pulse where it is (one cycle).
+   * - beat register of ``ag_lane_destripe``
+     - B
+     - Beat assembly. Not a candidate.
+   * - CRC tree register of ``ag_flit_recv``
+     - 1
+     - The CRC of the last beat, needed for the verdict. The whole flit is collected before its messages
+       leave. Not a candidate.
+   * - extraction queue of ``ag_flit_extract``
+     - 1
+     - The verdict writes the flit into the queue, and extraction reads the queue head a cycle later. When the
+       queue is empty the extractor can take the first head of the flit under verdict directly. The data path
+       then reads only registers (buffer, slot map, lengths), and the verdict gates only the valid and the
+       queue update. Candidate, one cycle.
+   * - ``rx_msg_o`` register of ``ag_flit_extract``
+     - 1
+     - Unit output register. Not a candidate.
+   * - receive buffer entry and class count in ``ag_rxbuf``
+     - 1
+     - The message is written in w and the stream read is picked from the registered counts in w + 1.
+       Bypassing the store would need an entry and a credit return without a write. Not taken here.
+   * - RAM read and ``rd_msg_q`` of ``ag_rxbuf``
+     - 2
+     - The macro gives data in the cycle after the read, and the output register keeps every output of
+       ``ag_arb`` on a flop. Removing it would shorten every class's read and move the macro's clock-to-output
+       into ``ag_proto``. Not taken here.
+   * - release FIFO of ``ag_time_release``
+     - 1
+     - Holds the beat until its due cycle and drives ``m_axis``. Not a candidate.
+
 Wrappers and ag_top
 -------------------
 
