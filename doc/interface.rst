@@ -1342,9 +1342,14 @@ Trained minimum
 
 ``TRAINED_MIN`` is the least ``DET_N`` for which every flagged beat from this die reaches the far ``m_axis``
 by its due time, for any traffic in either direction and any marker position, as long as the link has no
-errors. It is computed from the width and ``RTT.one_way`` at every link-up and is zero until the first link-up.
-The formula is given in the microarchitecture document. Note that ``TRAINED_MIN`` can exceed 64, in which case
-no ``DET_N`` is accepted at that width and delay.
+errors. It is computed from the width and ``RTT.one_way`` at every link-up and is zero until the first link-up:
+
+   ``TRAINED_MIN`` = D + r + 4B + 14
+
+with D the ``RTT.one_way`` field, r bit 0 of ``RTT.rtt`` and B the beat time (1, 2 and 4 cycles at x16, x8 and
+x4). That is D + r + 18 at x16, D + r + 22 at x8 and D + r + 30 at x4. The value saturates at 255. Its terms
+are set out in the microarchitecture document. Note that ``TRAINED_MIN`` can exceed 64, in which case no
+``DET_N`` is accepted at that width and delay.
 
 A write of ``DET_N`` is accepted when the value lies in 24 to 64 and is not below ``TRAINED_MIN``. Otherwise
 the old value is kept and ``ERR_STATUS.det_refused`` is set. A write of ``STREAM_SHARE`` is accepted for 1 and

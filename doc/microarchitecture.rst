@@ -124,26 +124,23 @@ Receive
      - Step
      - Cycle
    * - input
-     - lane word registered per physical lane
-     -
-   * - window
-     - previous and current word as a 64-bit window, 32 offsets starting at bits 1 to 32 compared
+     - lane word registered per physical lane, previous and current word form a 64-bit window
      -
    * - align
-     - aligned word at the locked offset
+     - aligned word taken from the window at the locked offset, while the 32 offsets starting at bits 1 to 32
+       are compared and registered for the search
      -
    * - deskew
-     - 8-word buffer per lane, common read pointer, output register (two cycles for the latest lane)
+     - 8-word buffer per lane with a common read pointer, read without an output register (one cycle for the
+       latest lane)
      - e
    * - unmap
-     - logical lanes selected with reversal, marker and nak codes flagged
+     - logical lanes selected with reversal from the buffer read, marker and nak codes flagged
      - e + 1
-   * - control
-     - majority vote, framing, ``rx_flit_arrive_o`` for the first word of a flit
-     - e + 2
-   * - beat
-     - descrambled and written into the beat register, ``rx_beat_valid_o``
-     - e + 3 (x16), e + 4 (x8), e + 6 (x4)
+   * - control and beat
+     - majority vote and framing, descrambled words written into the beat register, ``rx_beat_valid_o``,
+       and ``rx_flit_arrive_o`` for the first word of a flit
+     - e + 2 (x16), e + 3 (x8), e + 5 (x4) for a beat, e + 2 for the arrival
 
 Alignment compares the 32 offsets in parallel and picks the lowest hit with a prefix-OR tree. An offset locks
 when it hits again exactly 32 words later in pattern mode, 16 words later in align mode, or at any distance in
@@ -154,12 +151,14 @@ all 128 counts) and the pattern stream (all 18 lanes) hit only at the true word 
 
 Offset o takes the word that starts at bit o + 1 of the window, so a word that arrives whole on a word
 boundary is taken from the current word and not from the previous one. The last bit of every aligned word
-thus reaches ``word_o`` three cycles after it was on ``lane_i``, and a lane with a skew of s UI adds
+thus reaches ``word_o`` two cycles after it was on ``lane_i``, and a lane with a skew of s UI adds
 ceil(s / 32) cycles to the lane delay, the same as the wire itself. With offsets at bits 0 to 31, skews of 0,
 32, 64 and 96 UI added one more cycle, so two directions with equal wire delays but different skews on the
 latest lane could differ by a cycle and leave an odd lane round trip.
 
-The pattern checker starts at the first aligned word of a lane, which gives the lane number heard. From then
+The word path runs one cycle ahead of the registered search, so the pattern checker takes the aligned word
+one cycle later, in step with the search. The pattern checker starts at the first aligned word of a lane,
+which gives the lane number heard. From then
 on position 0 of every 32-word block is compared with the pattern word and positions 1 to 31 with the
 keystream. Wrong words are counted and saturate at 255. ``pattern_clear_i`` zeroes the count and keeps the
 alignment.
@@ -362,7 +361,9 @@ messages in turn. Apart from the refusal of a link credit message, the take chan
 That refusal is the one path from the lane ready to the arbiter. It starts at the ready register of
 ``ag_lane_tx`` and passes the send path's choice before it reaches ``pick_ready_o``.
 
-The send path chooses the next flit in the cycle ``ag_lane`` takes beat 2 of the current one: a resent flit
+The send path chooses the next flit 2B - 2 cycles after ``ag_lane`` takes beat 2 of the current one, which is
+two cycles before the lane takes beat 0 of the next one, or three with a marker between (B is the beat time
+below). At x16 that is the cycle beat 2 is taken. It chooses a resent flit
 that ``ag_replay`` has staged, when the link is up and pacing allows it, else a waiting control message when
 the nak hold is up, else the packed flit when ``ag_replay`` allows a new flit, the link is up, it holds a
 message or a header credit is waiting, and pacing allows it, else an idle flit. Pacing keeps the next
@@ -380,29 +381,29 @@ marker precedes the next flit.
    * - Cycle
      - Step
    * - d
-     - flit chosen, header and stamp formed, flit staged, beat 3 of the current flit loaded
+     - flit chosen, header and stamp formed, flit staged (at x16 beat 3 of the current flit is loaded)
    * - d + 1
-     - header credit taken and patched in, CRC0 from beats 0 and 1 of the staged flit, beat 0 loaded when the
-       lane takes beat 3
+     - header credit taken and patched in, CRC0 from beats 0 and 1 of the staged flit, beat 0 loaded (as the
+       lane takes beat 3 at x16, while the lane waits at x8 and x4)
    * - d + 2
      - CRC1 from beats 2 and 3
-   * - d + 2B + m
+   * - d + 2 + m
      - beat 0 taken by ``ag_lane`` (CRC0 goes into beat 1 as it is loaded, CRC1 into beat 3)
-   * - d + 2B + m + 2
+   * - d + 4 + m
      - first word on the lanes, ``tx_flit_launch_i``
 
 A pick accepted in cycle p joins the flit chosen at the first choice after p, which gives a pick-to-launch
-time of 2B + 3 + m cycles at best and 6B + 2 + m at worst, plus any nak words, when no pacing or control flit
-intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at worst
-10B + 2 + m cycles after it was accepted. This only happens while the flits leave full, and never to a flagged
+time of 5 + m cycles at best and 4B + 4 + m at worst, plus any nak words and markers, when no pacing or
+control flit intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at
+worst 8B + 4 + m cycles after it was accepted. This only happens while the flits leave full, and never to a flagged
 stream beat, which goes into the kept slots of the closed flit.
 
-The stamp of a control message is written at d as ``time_i + 2B + 2 + m``. After the choice the lane takes one
-beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak word planned
-in cycle d or later can move it, because the word planned in d - 1 was the first word of beat 2. So
-``tx_nak_hold_o`` is raised from the cycle after beat 1 is taken while a control message waits, and a control
-flit is chosen only with the hold up. The hold stays up until the flit has launched, or drops after beat 2
-when a resent flit took the choice. A nak word therefore waits at most B - 1 + 2B + 3 + m cycles behind a
+The stamp of a control message is written at d as ``time_i + 4 + m``. From beat 2 of the flit before, the lane
+takes one beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak
+word planned in the cycle beat 2 is taken or later can move it, because the word planned in the cycle before
+was the first word of beat 2. So ``tx_nak_hold_o`` is raised from the cycle after beat 1 is taken while a
+control message waits, and a control flit is chosen only when the hold was already up as beat 2 was taken.
+The hold stays up until the flit has launched, or drops after the choice when a resent flit took it. A nak word therefore waits at most B - 1 + 2B + 3 + m cycles behind a
 control flit (6 at x16, 9 at x8, 15 at x4, markers included).
 
 A new payload flit is stored in the replay buffer from the staged image, beat 0 in d + 1 (after the header
@@ -435,12 +436,11 @@ Receive
      - beat b on ``rx_beat_i``, written to its flit buffer, CRC tree, message heads of this beat checked, at b
        = 0 header and slot map decoded and the arrival stamp attached
    * - t + 1
-     - CRC accumulated, at b = 3 the verdict taken and the flit queued for extraction
+     - CRC accumulated, at b = 3 the verdict taken, first message picked when no older flit is queued, the
+       rest of the flit queued for extraction
    * - t + 2
      - verdict outputs (``rx_crc_err_o``, ``rx_up_flag_o``, ``ctrl_rx_valid_o``, ``rx_credit_valid_o``,
-       ``rx_expected_seq_o``), first message picked
-   * - t + 3
-     - first message on ``rx_msg_o`` or ``rx_link_o``, then one per cycle
+       ``rx_expected_seq_o``), first message on ``rx_msg_o`` or ``rx_link_o``, then one per cycle
 
 The arrival stamp is ``time_i`` in the cycle of ``rx_flit_arrive_i``. The arrival pulse comes ahead of its
 start-of-flit beat by a number of cycles that a nak word inside beat 0 can change, so the stamp is held until
@@ -449,8 +449,11 @@ the next start of flit takes it.
 Only payload flits take one of the three flit buffers, claimed when beat 0 shows the payload kind. Idle and
 control flits keep only their decoded header. A buffer is freed after its last message or, for a flit that is
 not extracted, at the verdict. Flits are extracted in arrival order from a queue of buffer numbers, and the
-extractor takes the lowest remaining head of the oldest flit each cycle. At x16, back-to-back payload flits of
-four messages hold a buffer for nine cycles, so three buffers are needed and enough. Extraction falls behind
+extractor takes the lowest remaining head of the oldest flit each cycle. When the queue is empty, the flit
+under verdict gives its first head in the verdict cycle. The buffer number, heads and lengths of that flit
+are registers, so the message multiplexer does not wait for the CRC compare, which gates only the valid and
+the queue update. At x16, back-to-back payload flits of
+four messages hold a buffer for eight cycles, from beat 0 to the pick of the last message. Extraction falls behind
 only when a flit carries more messages than its flit time has cycles, which happens after a width increase,
 and the sender's pacing keeps that backlog within the three buffers.
 
@@ -1415,24 +1418,25 @@ largest share (2), the terms are:
      - 1
      - a nak word delays either the choice or the launch
    * - choice to the first word on ``lane_tx_o``
-     - 2B + 2 + 1
-     - transmit pipeline of ``ag_flit`` with a marker ahead of the flit
+     - 4 + 1
+     - transmit pipeline of ``ag_flit`` and ``ag_lane`` with a marker ahead of the flit
    * - first word to the far arrival stamp
      - D + r
      - read on the far counter, see below
    * - arrival stamp to the last beat
-     - 4B
-     - receive pipeline of ``ag_lane`` and the beat register
+     - 4B - 1
+     - the arrival pulse comes with the first word of the flit, and the last beat is written with its last
+       word
    * - last beat to the first message on ``rx_msg_o``
-     - 3
+     - 2
      - verdict and extraction, the flagged beat being among the first S messages
    * - ``rx_msg_o`` to ``m_axis``
      - ``DetReleaseLat``
      - release unit
 
-The drain bound is the sum of the first three rows, 2B + 7 cycles (9, 11 and 15 at x16, x8 and x4), and
-covers a beat from its acceptance to the launch of its flit. ``TRAINED_MIN`` is the sum of all rows, D + r +
-6B + 10 + ``DetReleaseLat``, and saturates at 255. The bound needs no knowledge of the traffic in either
+The drain bound is the sum of the first three rows, 9 cycles at every width, and covers a beat from its
+acceptance to the launch of its flit. ``TRAINED_MIN`` is the sum of all rows, D + r + 4B + 10 +
+``DetReleaseLat``, and saturates at 255. The bound needs no knowledge of the traffic in either
 direction: the other classes never take kept slots, link credit messages go only into the slots of the other
 classes, and the die sends control flits only after acceptance has closed and the drain bound has passed.
 Errors are not covered, because a replay or more than one nak word delays a beat past its due time, and it is

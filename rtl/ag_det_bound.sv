@@ -29,8 +29,10 @@ module ag_det_bound
   localparam int unsigned WindowLat = 32'(DetShareMax) + 1;
   localparam int unsigned NakWords = 1;
   localparam int unsigned MarkerWords = 1;
-  // From the arrival pulse of a flit to its first message on rx_msg_o, after the last beat.
-  localparam int unsigned ExtractLat = 3;
+  // From the choice to the take of beat 0, without the marker.
+  localparam int unsigned ChoiceLat = 2;
+  // From the last beat of a flit to its first message on rx_msg_o.
+  localparam int unsigned ExtractLat = 2;
   localparam int unsigned SumW = 18;
 
   typedef logic [SumW-1:0] sum_t;
@@ -56,8 +58,10 @@ module ag_det_bound
   // reaches the master one cycle after D on the master's counter. Kept on both roles, which can change
   // after the bound is loaded.
   assign far_one_way = sum_t'(one_way_i) + sum_t'(rtt_odd_i);
-  assign drain = sum_t'(WindowLat + NakWords + LaneTxLat + MarkerWords) + 2 * beat;
-  assign minimum = drain + far_one_way + 4 * beat + sum_t'(ExtractLat + DetReleaseLat);
+  // The arrival pulse comes with the first word of the flit, one cycle before that word would complete a
+  // beat, so the last beat follows 4B - 1 cycles later.
+  assign drain = sum_t'(WindowLat + NakWords + ChoiceLat + LaneTxLat + MarkerWords);
+  assign minimum = drain + far_one_way + 4 * beat - sum_t'(1) + sum_t'(ExtractLat + DetReleaseLat);
   assign load = link_up_i && !up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

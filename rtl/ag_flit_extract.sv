@@ -47,6 +47,8 @@ module ag_flit_extract
   logic     [  QueueW-1:0]               queue_count_q;
 
   logic                                  active;
+  logic                                  direct;
+  logic                                  extract;
   logic     [ BufIdxW-1:0]               current;
   slots_t                                cur_slots;
   lengths_t                              cur_len;
@@ -83,11 +85,15 @@ module ag_flit_extract
   // EXTRACTION
   // The oldest queued flit gives its lowest remaining head each cycle. Messages are gathered slot by slot,
   // so a message of n slots takes slots head to head + n - 1 and the rest of msg_t stays zero.
+  // With the queue empty the flit under verdict gives its first head in the verdict cycle. Its buffer,
+  // heads and lengths come from registers, so the verdict gates only the valid and the state updates.
   assign active     = (queue_count_q != '0);
-  assign current    = queue_q[queue_rd_q];
+  assign direct     = !active && drain_valid_i;
+  assign extract    = active || direct;
+  assign current    = active ? queue_q[queue_rd_q] : drain_buf_i;
   assign cur_slots  = slots_q[current];
-  assign cur_len    = len_q[current];
-  assign cur_remain = remain_q[current];
+  assign cur_len    = active ? len_q[current] : drain_len_i;
+  assign cur_remain = active ? remain_q[current] : drain_heads_i;
   assign pick       = cur_remain & (~cur_remain + 1'b1);
   assign last       = (cur_remain & ~pick) == '0;
 
@@ -123,22 +129,25 @@ module ag_flit_extract
     end else begin
       busy_q <= (busy_q | claim_i) & ~release_i;
 
-      if (drain_valid_i) begin
+      if (drain_valid_i && !(direct && last)) begin
         queue_q[queue_wr_q]   <= drain_buf_i;
         queue_wr_q            <= next_index(queue_wr_q);
         remain_q[drain_buf_i] <= drain_heads_i;
         len_q[drain_buf_i]    <= drain_len_i;
       end
 
-      if (active) begin
+      if (extract) begin
         remain_q[current] <= cur_remain & ~pick;
         if (last) begin
           busy_q[current] <= 1'b0;
-          queue_rd_q      <= next_index(queue_rd_q);
+        end
+        if (active && last) begin
+          queue_rd_q <= next_index(queue_rd_q);
         end
       end
 
-      queue_count_q <= queue_count_q + QueueW'(drain_valid_i) - QueueW'(active && last);
+      queue_count_q <= queue_count_q + QueueW'(drain_valid_i && !(direct && last))
+                       - QueueW'(active && last);
     end
   end
 
@@ -147,15 +156,13 @@ module ag_flit_extract
       valid_q <= 1'b0;
       link_q  <= 1'b0;
     end else begin
-      valid_q <= active && !cold_start_i && (message_class != CLS_LINK);
-      link_q  <= active && !cold_start_i && (message_class == CLS_LINK);
+      valid_q <= extract && !cold_start_i && (message_class != CLS_LINK);
+      link_q  <= extract && !cold_start_i && (message_class == CLS_LINK);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (active) begin
-      msg_q <= message;
-    end
+    msg_q <= message;
   end
 
   assign buf_free_o   = ~busy_q;
@@ -175,5 +182,6 @@ module ag_flit_extract
   `AG_ASSERT_KNOWN(MsgValidKnown, msg_valid_o)
   `AG_ASSERT_KNOWN(LinkValidKnown, link_valid_o)
   `AG_COVER(FullQueue, queue_count_q == QueueW'(NumBufs))
+  `AG_COVER(DirectFromVerdict, direct)
 
 endmodule

@@ -108,16 +108,13 @@ module ag_flit_send
     return count;
   endfunction
 
-  // cycles from the decision to the first word on the lanes
-  function automatic logic [StampW-1:0] launch_offset(input width_e lane_width, input logic marker);
-    logic [StampW-1:0] beat_cycles;
+  // cycles from the take of beat 2 to the choice of the next flit, 2B - 2
+  function automatic logic [2:0] choice_delay(input width_e lane_width);
     case (lane_width)
-      WIDTH_X16: beat_cycles = 1;
-      WIDTH_X8:  beat_cycles = 2;
-      WIDTH_X4:  beat_cycles = 4;
-      default:   beat_cycles = 4;
+      WIDTH_X16: return 3'd0;
+      WIDTH_X8:  return 3'd2;
+      default:   return 3'd6;
     endcase
-    return (beat_cycles << 1) + StampW'(LaneTxLat) + StampW'(marker);
   endfunction
 
   // SIGNALS
@@ -144,6 +141,12 @@ module ag_flit_send
   logic                                     refresh;
   logic                                     accept;
   logic                                     decide;
+  logic       [                        2:0] delay;
+  logic       [                        2:0] wait_q;
+  logic                                     held_at_beat2_q;
+  logic                                     staged_q;
+  logic                                     first_wait_q;
+  logic                                     load_first;
   logic                                     ctrl_go;
   logic                                     payload_go;
   logic                                     replay_go;
@@ -188,17 +191,37 @@ module ag_flit_send
   logic [LaneTxLat-1:0][1:0] launch_flagged_q;
 
   // DECISION
-  // The next flit is chosen as beat 2 of the current one is taken. The lanes then take exactly one beat per
-  // beat time until the next flit starts, plus one cycle when a marker is announced.
+  // The next flit is chosen 2B - 2 cycles after beat 2 of the current one is taken, which is two cycles
+  // before the lanes take its beat 0, one more with a marker. The lanes take exactly one beat per beat time
+  // until the next flit starts, plus one cycle when a marker is announced, so only a nak word moves it.
   assign refresh = !flit_en_i || !beat_valid_q;
   assign accept = beat_valid_q && tx_beat_ready_i;
-  assign decide = !refresh && accept && (beat_idx_q == 2'd2);
+  assign delay = choice_delay(width_i);
+  assign decide = !refresh && ((accept && (beat_idx_q == 2'd2) && (delay == '0)) || (wait_q == 3'd1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q          <= '0;
+      held_at_beat2_q <= 1'b0;
+    end else if (refresh) begin
+      wait_q          <= '0;
+      held_at_beat2_q <= 1'b0;
+    end else if (accept && (beat_idx_q == 2'd2)) begin
+      wait_q          <= delay;
+      held_at_beat2_q <= hold_q;
+    end else if (wait_q != '0) begin
+      wait_q <= wait_q - 3'd1;
+    end
+  end
+
   // A staged resent flit goes first, then a control flit under the hold, then new payload.
   assign replay_hdr = flit_hdr_t'(replay_flit_i[8*HdrByte+:32]);
   assign replay_map = slot_map_t'(replay_flit_i[8*SlotMapByte+:32]);
   assign replay_count = head_count(replay_map.slot);
   assign replay_go = replay_valid_i && link_up_i && (pace_q == '0);
-  assign ctrl_go = !replay_go && ctrl_pend_q && hold_q;
+  // A control flit needs the hold since beat 2 was taken, because a nak word planned after that moves the
+  // launch.
+  assign ctrl_go = !replay_go && ctrl_pend_q && hold_q && ((delay == '0) || held_at_beat2_q);
   assign payload_go  = !replay_go && !ctrl_go && link_up_i && tx_new_ok_i &&
                        ((pack_count_i != '0) || hdr_credit_valid_i) && (pace_q == '0);
   assign pack_take_o = decide && payload_go;
@@ -232,7 +255,7 @@ module ag_flit_send
     next_map           = '0;
     next_map.up        = up_flag_i;
     next_slots         = '0;
-    next_stamp         = time_i + launch_offset(width_i, tx_marker_notice_i);
+    next_stamp         = time_i + StampW'(2 + LaneTxLat) + StampW'(tx_marker_notice_i);
     stamped_ctrl       = ctrl_q;
     stamped_ctrl.stamp = next_stamp;
 
@@ -402,6 +425,23 @@ module ag_flit_send
   end
 
   // SERIALIZER
+  // Beat 0 is loaded as beat 3 is taken when the next flit has been staged by then, else in the cycle after
+  // its choice. The lanes take nothing in between.
+  assign load_first = !refresh && staged_q && ((accept && (beat_idx_q == 2'd3)) || first_wait_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q     <= 1'b0;
+      first_wait_q <= 1'b0;
+    end else if (refresh) begin
+      staged_q     <= 1'b0;
+      first_wait_q <= 1'b0;
+    end else begin
+      staged_q     <= decide || (staged_q && !load_first);
+      first_wait_q <= (first_wait_q || (accept && (beat_idx_q == 2'd3))) && !load_first;
+    end
+  end
+
   always_comb begin
     beat_d         = beat_q;
     beat_idx_d     = beat_idx_q;
@@ -417,6 +457,13 @@ module ag_flit_send
       beat_ctrl_d    = 1'b0;
       beat_stamp_d   = '0;
       beat_flagged_d = '0;
+    end else if (load_first) begin
+      beat_idx_d     = 2'd0;
+      beat_d         = stage_image[0+:BeatW];
+      beat_sof_d     = 1'b1;
+      beat_ctrl_d    = (stage_hdr.kind == FLIT_CONTROL);
+      beat_stamp_d   = stage_stamp_q;
+      beat_flagged_d = stage_flagged_q;
     end else if (accept) begin
       beat_idx_d = beat_idx_q + 2'd1;
       beat_sof_d = 1'b0;
@@ -430,13 +477,7 @@ module ag_flit_send
           beat_d = stage_image[3*BeatW+:BeatW];
           beat_d[CrcOffset+:CrcW] = crc1_q;
         end
-        default: begin
-          beat_d         = stage_image[0+:BeatW];
-          beat_sof_d     = 1'b1;
-          beat_ctrl_d    = (stage_hdr.kind == FLIT_CONTROL);
-          beat_stamp_d   = stage_stamp_q;
-          beat_flagged_d = stage_flagged_q;
-        end
+        default: ;
       endcase
     end
   end
@@ -517,12 +558,12 @@ module ag_flit_send
   assign ctrl_flight_d = !flit_en_i ? '0 :
                          ctrl_flight_q + InFlightW'(decide && ctrl_go) - InFlightW'(ctrl_launch);
 
-  // Only a nak word planned in the choice cycle or later moves the launch, because the lane planned the first
-  // word of beat 2 the cycle before. The hold therefore rises once beat 1 has been taken, so it is up at
-  // every choice a control flit can win, and it lasts until that flit has launched.
+  // Only a nak word planned in the cycle beat 2 is taken or later moves the launch, because the lane planned
+  // the first word of beat 2 the cycle before. The hold therefore rises once beat 1 has been taken, so it is
+  // up from beat 2 to every choice a control flit can win, and it lasts until that flit has launched.
   assign hold_d = (ctrl_flight_d != '0) ||
                   (ctrl_pend_d && !refresh && !(decide && ctrl_go) &&
-                   ((beat_idx_q == 2'd2) || ((beat_idx_q == 2'd1) && accept)));
+                   ((beat_idx_q == 2'd2) || ((beat_idx_q == 2'd1) && accept) || (wait_q != '0)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -563,6 +604,8 @@ module ag_flit_send
   `AG_ASSERT(ControlUnderHold, decide && ctrl_go |-> hold_q)
   `AG_ASSERT(CtrlOneSlot, ctrl_tx_valid_i |-> ctrl_tx_i.head.len == 3'd1)
   `AG_ASSERT(ChoiceNotEarly, decide && $past(!refresh) |-> $past(to_choice) <= 5'd1)
+  `AG_ASSERT(StagedBeforeBeat0, flit_en_i && tx_beat_ready_i && beat_sof_q |-> !first_wait_q)
+  `AG_ASSERT(NoTakeWhileWaiting, flit_en_i && first_wait_q |-> !tx_beat_ready_i)
   `AG_ASSERT_KNOWN(ValidKnown, tx_beat_valid_o)
   `AG_ASSERT_KNOWN(SofKnown, tx_beat_sof_o)
   `AG_ASSERT_KNOWN(HoldKnown, tx_nak_hold_o)

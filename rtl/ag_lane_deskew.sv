@@ -143,10 +143,10 @@ module ag_lane_deskew
   logic [NumLanes-1:0][Depth-1:0][LaneW-1:0] fifo_q;
   logic [NumLanes-1:0][   PtrW:0]            wr_ptr_q;
   logic [      PtrW:0]                       rd_ptr_q;
-  logic [NumLanes-1:0][LaneW-1:0]            word_q;
-  logic                                      valid_q;
 
-  assign read = (state_q == DS_RUN) && !clear;
+  // The read starts in the cycle the last lane starts, so the latest lane is always empty at the read and
+  // passes straight through.
+  assign read = ((state_q == DS_RUN) && !clear) || ((state_q == DS_FILL) && (state_d == DS_RUN));
 
   always_comb begin
     for (int p = 0; p < NumLanes; p++) begin
@@ -167,8 +167,6 @@ module ag_lane_deskew
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      valid_q  <= 1'b0;
-      word_q   <= '0;
     end else begin
       for (int p = 0; p < NumLanes; p++) begin
         if (clear) begin
@@ -182,15 +180,21 @@ module ag_lane_deskew
       end else if (read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      valid_q <= read;
-      for (int p = 0; p < NumLanes; p++) begin
-        word_q[p] <= lane_active_i[p] ? fifo_q[p][rd_ptr_q[PtrW-1:0]] : '0;
-      end
     end
   end
 
-  assign word_o  = word_q;
-  assign valid_o = valid_q;
+  // The read goes straight into the unmap register of ag_lane_destripe, without a register of its own. An
+  // empty lane gives its input word, so the latest lane adds no cycle.
+  logic [NumLanes-1:0] empty;
+
+  always_comb begin
+    for (int p = 0; p < NumLanes; p++) begin
+      empty[p]  = (wr_ptr_q[p] == rd_ptr_q);
+      word_o[p] = !lane_active_i[p] ? '0 : (empty[p] ? word_i[p] : fifo_q[p][rd_ptr_q[PtrW-1:0]]);
+    end
+  end
+
+  assign valid_o = read;
   assign count_o = target_q;
 
   // ASSERTIONS
@@ -199,7 +203,7 @@ module ag_lane_deskew
     logic [PtrW:0] fill;
     assign fill = wr_ptr_q[p] - rd_ptr_q;
     `AG_ASSERT(DeskewNoOverflow, write[p] && !read |-> fill < (PtrW + 1)'(Depth))
-    `AG_ASSERT(DeskewNoUnderflow, read && lane_active_i[p] |-> fill != '0)
+    `AG_ASSERT(DeskewNoUnderflow, read && lane_active_i[p] |-> (fill != '0) || write[p])
     `AG_ASSERT(DeskewFillBound,
                (state_q == DS_RUN) && lane_active_i[p] |-> fill <= (PtrW + 1)'(Depth))
     `AG_ASSERT(DeskewStartsOnMarker,
@@ -212,5 +216,6 @@ module ag_lane_deskew
   `AG_ASSERT_KNOWN(DeskewValidKnown, valid_o)
   `AG_COVER(DeskewLateLane, (state_q == DS_FILL) && (|start_now) && (spread_q == MaxSpread))
   `AG_COVER(DeskewRestart, restart_i && (state_q == DS_RUN))
+  `AG_COVER(DeskewPassThrough, read && ((empty & lane_active_i) != '0))
 
 endmodule

@@ -89,6 +89,9 @@ module ag_lane_destripe
   logic                 is_marker;
   logic                 is_nak;
   logic                 is_data;
+  logic                 marker_now;
+  logic                 nak_now;
+  logic                 data_now;
   logic [MaxActive-1:0] marker_right;
   logic [MaxActive-1:0] nak_right;
   logic                 marker_flit;
@@ -109,6 +112,9 @@ module ag_lane_destripe
   assign is_marker = u_valid_q && is_control && (marker_tally >= nak_tally);
   assign is_nak = u_valid_q && is_control && (marker_tally < nak_tally);
   assign is_data = u_valid_q && !is_control;
+  assign marker_now = is_marker && !flush;
+  assign nak_now = is_nak && !flush;
+  assign data_now = is_data && !flush;
 
   always_comb begin
     for (int l = 0; l < MaxActive; l++) begin
@@ -148,18 +154,8 @@ module ag_lane_destripe
 
   assign flit_first = is_data && framed_q && (frame_word_q == '0) && (frame_beat_q == '0);
 
-  logic                            c_marker_q;
-  logic                            c_nak_q;
-  logic                            c_data_q;
-  logic                            c_framed_q;
-  logic [          1:0]            c_word_q;
-  logic [          1:0]            c_beat_q;
-  logic                            c_flit_q;
-  logic [MaxActive-1:0]            c_right_q;
-  logic [     SeqW-1:0]            c_nak_seq_q;
-  logic [MaxActive-1:0][LaneW-1:0] c_lane_q;
-  logic                            arrive_q;
-  logic                            locked_q;
+  logic arrive_q;
+  logic locked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,29 +163,9 @@ module ag_lane_destripe
       framed_q       <= 1'b0;
       frame_word_q   <= '0;
       frame_beat_q   <= '0;
-      c_marker_q     <= 1'b0;
-      c_nak_q        <= 1'b0;
-      c_data_q       <= 1'b0;
-      c_framed_q     <= 1'b0;
-      c_word_q       <= '0;
-      c_beat_q       <= '0;
-      c_flit_q       <= 1'b0;
-      c_right_q      <= '0;
-      c_nak_seq_q    <= '0;
-      c_lane_q       <= '0;
       arrive_q       <= 1'b0;
     end else begin
-      c_marker_q  <= is_marker && !flush;
-      c_nak_q     <= is_nak && !flush;
-      c_data_q    <= is_data && !flush;
-      c_framed_q  <= framed_q;
-      c_word_q    <= frame_word_q;
-      c_beat_q    <= frame_beat_q;
-      c_flit_q    <= marker_flit;
-      c_right_q   <= marker_right;
-      c_nak_seq_q <= nak_seq;
-      c_lane_q    <= u_word_q;
-      arrive_q    <= flit_first && locked_q && !flush;
+      arrive_q <= flit_first && locked_q && !flush;
 
       if (!u_valid_q || flush) begin
         expect_count_q <= count_i;
@@ -225,11 +201,11 @@ module ag_lane_destripe
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .seed_i   (scr_seed(l)),
-        .load_i   (c_marker_q),
-        .advance_i(c_data_q),
+        .load_i   (marker_now),
+        .advance_i(data_now),
         .key_o    (key[l])
     );
-    assign clear_word[l] = c_lane_q[l] ^ key[l];
+    assign clear_word[l] = u_word_q[l] ^ key[l];
   end
 
   // BEAT ASSEMBLY
@@ -238,7 +214,7 @@ module ag_lane_destripe
   logic                               beat_sof_q;
   logic                               take;
 
-  assign take = c_data_q && c_framed_q && locked_q;
+  assign take = data_now && framed_q && locked_q;
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < WordsPerBeat; j++) begin
@@ -249,12 +225,12 @@ module ag_lane_destripe
           end
         end
         WIDTH_X8: begin
-          if (take && (c_word_q == 2'(j / 8))) begin
+          if (take && (frame_word_q == 2'(j / 8))) begin
             beat_q[j] <= clear_word[j%8];
           end
         end
         default: begin
-          if (take && (c_word_q == 2'(j / 4))) begin
+          if (take && (frame_word_q == 2'(j / 4))) begin
             beat_q[j] <= clear_word[j%4];
           end
         end
@@ -278,14 +254,14 @@ module ag_lane_destripe
 
   assign lost_limit = ({1'b0, am_interval_i, 1'b0} > LostFloor) ? {1'b0, am_interval_i, 1'b0} :
                       LostFloor;
-  assign lost = c_data_q && (lost_q >= lost_limit);
-  assign all_right = ((c_right_q | ~active) == '1);
+  assign lost = data_now && (lost_q >= lost_limit);
+  assign all_right = ((marker_right | ~active) == '1);
   assign flush = restart_q;
 
   always_comb begin
     error_logical = '0;
-    if (c_marker_q && locked_q) begin
-      error_logical = active & ~c_right_q;
+    if (marker_now && locked_q) begin
+      error_logical = active & ~marker_right;
     end else if (lost && locked_q) begin
       error_logical = active;
     end
@@ -312,14 +288,14 @@ module ag_lane_destripe
     end else begin
       restart_q    <= 1'b0;
       marker_err_q <= error_physical;
-      beat_valid_q <= take && (c_word_q == word_last);
-      beat_sof_q   <= take && (c_word_q == word_last) && (c_beat_q == '0);
-      nak_valid_q  <= c_nak_q && locked_q;
-      nak_seq_q    <= c_nak_seq_q;
+      beat_valid_q <= take && (frame_word_q == word_last);
+      beat_sof_q   <= take && (frame_word_q == word_last) && (frame_beat_q == '0);
+      nak_valid_q  <= nak_now && locked_q;
+      nak_seq_q    <= nak_seq;
 
-      if (c_marker_q || lost) begin
+      if (marker_now || lost) begin
         lost_q <= '0;
-      end else if (c_data_q || c_nak_q) begin
+      end else if (data_now || nak_now) begin
         lost_q <= (&lost_q) ? lost_q : lost_q + 1'b1;
       end
 
@@ -329,14 +305,14 @@ module ag_lane_destripe
         locked_q       <= 1'b0;
         flit_mode_q    <= 1'b0;
       end else if (!locked_q) begin
-        if (c_marker_q && all_right) begin
+        if (marker_now && all_right) begin
           good_markers_q <= good_markers_q + 1'b1;
           locked_q       <= (good_markers_q == LockMarkers);
-          flit_mode_q    <= (good_markers_q == LockMarkers) && c_flit_q;
-        end else if ((c_marker_q && !all_right) || lost) begin
+          flit_mode_q    <= (good_markers_q == LockMarkers) && marker_flit;
+        end else if ((marker_now && !all_right) || lost) begin
           restart_q <= 1'b1;
         end
-      end else if (c_marker_q && c_flit_q) begin
+      end else if (marker_now && marker_flit) begin
         flit_mode_q <= 1'b1;
       end
     end
@@ -354,12 +330,12 @@ module ag_lane_destripe
   assign marker_err_o  = marker_err_q;
 
   // ASSERTIONS
-  `AG_ASSERT(DestripeOneClass, $onehot0({c_marker_q, c_nak_q, c_data_q}))
+  `AG_ASSERT(DestripeOneClass, $onehot0({marker_now, nak_now, data_now}))
   `AG_ASSERT(DestripeBeatFramed, beat_valid_o |-> $past(locked_q))
-  `AG_ASSERT(DestripeArriveSof,
-             flit_arrive_o |-> c_framed_q && (c_word_q == '0) && (c_beat_q == '0))
+  `AG_ASSERT(DestripeArriveWithSof, (width_i == WIDTH_X16) && $stable(width_i)
+                                    |-> flit_arrive_o == (beat_valid_o && beat_sof_o))
   `AG_ASSERT_KNOWN(DestripeValidKnown, beat_valid_o)
-  `AG_COVER(DestripeNakMidBeat, c_nak_q && c_framed_q && (c_word_q != '0))
+  `AG_COVER(DestripeNakMidBeat, nak_now && framed_q && (frame_word_q != '0))
   `AG_COVER(DestripeMarkerError, |marker_err_o)
   `AG_ASSERT_KNOWN(DestripeErrKnown, marker_err_o)
 

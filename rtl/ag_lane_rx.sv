@@ -33,7 +33,6 @@ module ag_lane_rx
   logic [  LaneW-1:0] in_q;
   logic [  LaneW-1:0] prev_q;
   logic [2*LaneW-1:0] window;
-  logic [2*LaneW-1:0] window_q;
   logic [Offsets-1:0] match;
   logic [Offsets-1:0] match_q;
 
@@ -62,15 +61,13 @@ module ag_lane_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_q     <= '0;
-      prev_q   <= '0;
-      window_q <= '0;
-      match_q  <= '0;
+      in_q    <= '0;
+      prev_q  <= '0;
+      match_q <= '0;
     end else begin
-      in_q     <= lane_i;
-      prev_q   <= in_q;
-      window_q <= window;
-      match_q  <= restart_i ? '0 : match;
+      in_q    <= lane_i;
+      prev_q  <= in_q;
+      match_q <= restart_i ? '0 : match;
     end
   end
 
@@ -136,22 +133,27 @@ module ag_lane_rx
   end
 
   logic [LaneW-1:0] word_q;
+  logic [LaneW-1:0] check_word_q;
 
+  // The word path takes the live window at the registered offset and runs a cycle ahead of the search.
+  // The pattern checker takes it a cycle later, in step with the search, so that its first word is the
+  // second detection.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= AL_SEARCH;
-      offset_q <= '0;
-      gap_q    <= '0;
-      word_q   <= '0;
+      state_q      <= AL_SEARCH;
+      offset_q     <= '0;
+      gap_q        <= '0;
+      word_q       <= '0;
+      check_word_q <= '0;
     end else begin
-      state_q  <= state_d;
-      offset_q <= offset_d;
-      gap_q    <= gap_d;
-      word_q   <= window_q[{1'b0, offset_q}+(OffsetW+1)'(1)+:LaneW];
+      state_q      <= state_d;
+      offset_q     <= offset_d;
+      gap_q        <= gap_d;
+      word_q       <= window[{1'b0, offset_q}+(OffsetW+1)'(1)+:LaneW];
+      check_word_q <= word_q;
     end
   end
 
-  // the first aligned word is the second detection
   assign word_o    = word_q;
   assign aligned_o = (state_q == AL_LOCKED);
 
@@ -170,7 +172,7 @@ module ag_lane_rx
   assign lock_edge  = aligned_o && !aligned_last_q;
   assign checking   = (mode_i == LANE_PATTERN) && aligned_o && !restart_i;
   assign pos_now    = lock_edge ? '0 : pos_q;
-  assign heard_now  = lock_edge ? word_q[8+:LaneIdxW] : heard_q;
+  assign heard_now  = lock_edge ? check_word_q[8+:LaneIdxW] : heard_q;
 
   assign expect_pattern = '{
     code: CodePattern,
@@ -187,7 +189,7 @@ module ag_lane_rx
       .key_o    (key)
   );
 
-  assign mismatch = (pos_now == '0) ? (word_q != expect_pattern) : (word_q != key);
+  assign mismatch = (pos_now == '0) ? (check_word_q != expect_pattern) : (check_word_q != key);
   assign errors_d = (checking && mismatch && !(&errors_q)) ? errors_q + 1'b1 : errors_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,16 +225,16 @@ module ag_lane_rx
   `AG_ASSERT(RxLockedOnHit, (state_q == AL_WAIT) && (state_d == AL_LOCKED) |-> match_q[offset_q])
   `AG_ASSERT(RxOffsetHeld, (state_q == AL_LOCKED) && !restart_i |=> $stable(offset_q))
 `ifndef SYNTHESIS
-  // the newest bits of an aligned word left lane_i exactly three cycles earlier at every offset
+  // the newest bits of an aligned word left lane_i exactly two cycles earlier at every offset
   logic [LaneW-1:0] newest_mask;
   logic [LaneW-1:0] newest_bits;
   assign newest_mask = (LaneW'(2) << offset_q) - LaneW'(1);
   assign newest_bits = word_o >> (OffsetW'(LaneW - 1) - offset_q);
-  `AG_ASSERT(RxWordLatency, aligned_o && $past(aligned_o) |-> newest_bits == ($past(prev_q)
+  `AG_ASSERT(RxWordLatency, aligned_o && $past(aligned_o) |-> newest_bits == ($past(in_q)
                             & newest_mask))
 `endif
   `AG_ASSERT(RxFirstWordIsHit,
-             lock_edge && (mode_i == LANE_PATTERN) |-> word_q[31:16] == CodePattern)
+             lock_edge && (mode_i == LANE_PATTERN) |-> check_word_q[31:16] == CodePattern)
   `AG_ASSERT_KNOWN(RxAlignedKnown, aligned_o)
 
 endmodule
