@@ -1344,10 +1344,10 @@ Trained minimum
 by its due time, for any traffic in either direction and any marker position, as long as the link has no
 errors. It is computed from the width and ``RTT.one_way`` at every link-up and is zero until the first link-up:
 
-   ``TRAINED_MIN`` = D + r + 4B + 14
+   ``TRAINED_MIN`` = D + r + 4B + 13
 
 with D the ``RTT.one_way`` field, r bit 0 of ``RTT.rtt`` and B the beat time (1, 2 and 4 cycles at x16, x8 and
-x4). That is D + r + 18 at x16, D + r + 22 at x8 and D + r + 30 at x4. The value saturates at 255. Its terms
+x4). That is D + r + 17 at x16, D + r + 21 at x8 and D + r + 29 at x4. The value saturates at 255. Its terms
 are set out in the microarchitecture document. Note that ``TRAINED_MIN`` can exceed 64, in which case no
 ``DET_N`` is accepted at that width and delay.
 

@@ -131,8 +131,8 @@ Receive
        are compared and registered for the search
      -
    * - deskew
-     - 8-word buffer per lane with a common read pointer, read without an output register (one cycle for the
-       latest lane)
+     - 8-word buffer per lane with a common read pointer, read without an output register, the latest lane
+       passed straight through
      - e
    * - unmap
      - logical lanes selected with reversal from the buffer read, marker and nak codes flagged
@@ -165,13 +165,14 @@ alignment.
 
 The deskew waits until every active lane is aligned. The first marker seen on any active lane, with count C,
 sets the start count to C + 1. Each lane starts writing at its own marker with that count, so entry 0 of every
-buffer holds the same marker. One cycle after the last lane has started, all buffers are read together, and
-from then on each is written and read every cycle. A lane that starts more than seven cycles after the first
+buffer holds the same marker. All buffers are read together from the cycle in which the last lane starts, and
+from then on each is written and read every cycle. The last lane is then always empty at the read, and an
+empty lane gives its input word, so the read multiplexer is the only logic the latest lane adds. A lane that starts more than seven cycles after the first
 restarts the deskew on the next marker.
 
 From ``tx_flit_launch_o`` to ``rx_flit_arrive_o`` the delay is a fixed number of cycles plus the wire plus
 ceil(s / 32) for the latest active lane, for every width, lane map, reversal and set of dead lanes.
-``make test-unit-lane`` (delay test) measures 8 + ceil(s / 32) cycles through the bench link model, which
+``make test-unit-lane`` (delay test) measures 5 + ceil(s / 32) cycles through the bench link model, which
 registers each word once, for latest-lane skews of 0 to 96 UI.
 
 After the release, the start marker and the next two markers must be right on every active lane, and the
@@ -1074,8 +1075,9 @@ Release
 ~~~~~~~
 
 The receive half of ``ag_stream`` is ``ag_time_release``. It keeps a FIFO of four beats in flops, each with
-its deterministic flag and due time, and its head drives ``m_axis``. An unflagged head is shown at once, as in
-reliable mode. A flagged head is shown while ``time_i`` minus its due time, taken as a signed 32-bit number,
+its deterministic flag and due time, and its head drives ``m_axis``. A read that arrives while the FIFO is
+empty drives ``m_axis`` in its arrival cycle instead and is pushed only if it is not taken then. An unflagged
+head is shown at once, as in reliable mode. A flagged head is shown while ``time_i`` minus its due time, taken as a signed 32-bit number,
 is zero or more. Beats leave in FIFO order whatever their flag, so order holds across flagged and unflagged
 beats, and a flagged beat that waits for its due cycle holds back every beat behind it.
 
@@ -1085,7 +1087,8 @@ valid until it is taken, even if a slave's counter step moves ``time_i`` back be
 
 ``m_axis_tvalid_o`` passes through the 32-bit compare of the head's due time with ``time_i``. This is the
 only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
-counter step.
+counter step. The head is taken from the FIFO or from the read data (``rd_msg_q`` of ``ag_rxbuf``) by the
+registered FIFO count, so the pass-through adds one multiplexer level to the port paths.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys synthesis of the unit alone (``synth``
 and ``abc -g`` to two-input gates, 2,546 flops) the longest path is 59 gates, from the FIFO read pointer
@@ -1125,30 +1128,30 @@ At a cold link-up the count of flagged messages is cleared with the buffer. Read
    * - w + 1
      - stream class read first, read picked
    * - w + 3
-     - ``rd_valid_o``, beat pushed into the FIFO
-   * - w + 4
-     - beat at the FIFO head, shown if its due cycle has come
+     - ``rd_valid_o``, beat shown if the FIFO is empty and its due cycle has come, else pushed into the FIFO
 
-``DetReleaseLat`` in ``ag_pkg`` is therefore 4, and ``ag_det_bound`` adds it to the trained minimum.
+``DetReleaseLat`` in ``ag_pkg`` is therefore 3, and ``ag_det_bound`` adds it to the trained minimum.
 
 Sizing
 ^^^^^^
 
-We claim that every flagged beat k written in cycle w with a due time d of at least w + 4 is shown exactly at
+We claim that every flagged beat k written in cycle w with a due time d of at least w + 3 is shown exactly at
 d, as long as the link has no errors, the sink holds ``m_axis_tready_i`` high and the beats ahead of k were
-on time. Beat k is read in the first cycle from w + 1 in which every beat ahead has been read and the FIFO with
-its reads in flight holds fewer than four beats. That cycle is the latest of three:
+on time. A beat read in cycle t arrives in t + 2 and is shown from then on once every beat ahead has left, so
+it is enough that beat k is read by d - 2. Beat k is read in the first cycle from w + 1 in which every beat
+ahead has been read and the FIFO with its reads in flight holds fewer than four beats. That cycle is the
+latest of three:
 
-* w + 1. The beat then shows at w + 4, which is at most d.
-* The cycle after the read of beat k - 1. Beat k - 1 was read by its own due time minus 3, which is at most
-  d - 4, so beat k is read by d - 3 and shows by d.
+* w + 1, which is at most d - 2.
+* The cycle after the read of beat k - 1. Beat k - 1 was read by its own due time minus 2, which is at most
+  d - 3, so beat k is read by d - 2.
 * The cycle after beat k - 4 leaves the FIFO. The sender accepts at most one beat per cycle, so the due times
   of k - 4 to k - 1 are four different cycles before d, and beat k - 4 leaves by d - 4. Beat k is read by
-  d - 3 and shows by d.
+  d - 3.
 
 An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
 acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
-of four cycles (leave, ready and read, arrival, head). The stream share of at most two beats per flit time is
+of three cycles (leave, ready and read, arrival) with one to spare. The stream share of at most two beats per flit time is
 not needed for the bound. It limits the average to one beat every two cycles at x16, so in steady traffic the
 FIFO seldom fills.
 
@@ -1508,114 +1511,113 @@ Stage budget
 ^^^^^^^^^^^^
 
 Every register that a flagged beat passes from its acceptance on ``s_axis`` to the far ``m_axis`` is listed
-below, in order, with the cycles it adds at x16, x8 and x4. Stages that do not hold a whole flit add one cycle
-at every width. The last synthesis (see the synthesis notes) had no register-to-register path with less than
-+1,494 ps of its 3,125 ps at WC, so each stage below had about half the cycle to spare. We merge stages only
-where the merged logic stays well inside the cycle, and the reason is given in the last column.
+below, in order, with the cycles it adds. B is the beat time and m is 1 when a marker goes ahead of the flit.
+The last synthesis (see the synthesis notes) had no register-to-register path with less than +1,494 ps of the
+3,125 ps cycle at WC, so every stage of this path had about half the cycle to spare. Stages were merged only
+where the merged logic stays well short of the worst path of that run (32 levels), and the last column gives
+the reason.
 
 .. list-table:: Sending die
    :header-rows: 1
-   :widths: 26 10 64
+   :widths: 26 12 62
 
    * - Register
      - Cycles
      - Why it is there
    * - ``ag_msg_fifo`` of the stream class in ``ag_stream``
      - 1
-     - ``s_axis`` is registered before any logic, because the port has 40% of the cycle as input delay. Not a
-       candidate.
+     - ``s_axis`` is registered before any logic, because the port has 40% of the cycle as input delay.
    * - kept slot of the packer image in ``ag_flit_pack``
      - S
      - The beat is picked from the queue head in the cycle after acceptance and waits in the image for the
-       choice. With a share of S the first beat of a window is accepted S + 1 cycles before the choice. A
-       kept pick could be written straight into the staged flit in the choice cycle (one cycle less), but
-       that puts the pick handshake of ``ag_proto``, ``ag_arb`` and ``ag_flit`` in front of the choice
-       multiplexer. If the lead registers the pick handshake, the window opens one cycle earlier for the
-       same flit, which costs one cycle on this path, unless the kept path bypasses the new register.
+       choice. With a share of S the first beat of a window is accepted S + 1 cycles before the choice.
    * - staged flit in ``ag_flit_send``
      - 1
-     - Holds header, stamp and slots for the two CRC trees and the replay store. Not a candidate, because
-       CRC0 must be ready when beat 1 is loaded.
+     - Holds header, stamp and slots for the CRC trees and the replay store. CRC0 must be ready when beat 1
+       is loaded.
    * - beat output register of ``ag_flit_send``
-     - 2B - 1 + m
-     - Beat 0 is loaded when the lane takes beat 3 of the flit before, so it waits up to 2B - 1 cycles for
-       the lane plus a marker. The flit was chosen as the lane took beat 2 at every width, which at x8 and x4
-       is 2B - 2 cycles before the CRC pipeline needs it. Candidate: choose 2B - 2 cycles later, so that the
-       choice is always two cycles ahead of the lane's take of beat 0 (2 cycles less at x8, 6 at x4).
+     - 1 + m
+     - Beat 0 is loaded in the cycle after the choice and waits for the lane, and for a marker.
    * - beat register of ``ag_lane_tx``
      - 1
-     - Holds the beat while its words are striped at x8 and x4. Removing it would move the lane's take to the
-       last word of a beat and break the launch prediction of ``ag_flit_send``. Not a candidate.
+     - Holds the beat while its words are striped at x8 and x4.
    * - ``lane_tx_o`` register of ``ag_lane_tx``
      - 1
-     - Output port register. Not a candidate.
-
-The nak word (one cycle) and the marker (one cycle) are not registers but can each stall the lane once between
-the choice and the launch.
+     - Output port register.
 
 .. list-table:: Receiving die
    :header-rows: 1
-   :widths: 26 10 64
+   :widths: 26 12 62
 
    * - Register
      - Cycles
      - Why it is there
    * - input register of ``ag_lane_rx``
      - 1
-     - Input port register. Not a candidate.
-   * - ``window_q`` of ``ag_lane_rx``
-     - 1
-     - Keeps the word path in step with the registered offset search. The locked offset is a register, so
-       the aligned word can be taken from the live window (a 32-way barrel shift, five levels of 2:1
-       multiplexers). Candidate, one cycle.
+     - Input port register, and the newer half of the 64-bit window.
    * - aligned word of ``ag_lane_rx``
      - 1
-     - Deskew input register. Not a candidate.
-   * - deskew FIFO entry of ``ag_lane_deskew``
-     - 1 (latest lane)
-     - The elastic store. The latest lane is written in one cycle and read in the next. Not a candidate.
-   * - deskew output register
-     - 1
-     - Convenience. The 8:1 read multiplexer (three levels) can feed the unmap AND-OR tree (five levels)
-       directly, so the unmap register catches both. Candidate, one cycle.
+     - Deskew input register, loaded from the live window at the registered offset.
    * - unmap register of ``ag_lane_destripe``
      - 1
-     - Logical lanes with their marker and nak flags. Not a candidate, because the vote below needs
-       registered flags.
-   * - control register of ``ag_lane_destripe``, arrival pulse
-     - 1
-     - Majority vote and framing, registered before the descrambler. The vote is a 16-input count and a
-       compare (about 15 levels), the descrambler one XOR and the beat write enable a fan-out of 512. They fit
-       one cycle together. Candidate: vote, descramble and write the beat from the unmap register, and keep
-       the arrival pulse where it is (one cycle).
-   * - beat register of ``ag_lane_destripe``
+     - Logical lanes with their marker and nak flags, loaded from the deskew read. The vote needs registered
+       flags.
+   * - beat register of ``ag_lane_destripe``, arrival pulse
      - B
-     - Beat assembly. Not a candidate.
+     - Beat assembly. The arrival pulse leaves with the first word of a flit.
    * - CRC tree register of ``ag_flit_recv``
      - 1
      - The CRC of the last beat, needed for the verdict. The whole flit is collected before its messages
-       leave. Not a candidate.
-   * - extraction queue of ``ag_flit_extract``
-     - 1
-     - The verdict writes the flit into the queue, and extraction reads the queue head a cycle later. When the
-       queue is empty the extractor can take the first head of the flit under verdict directly. The data path
-       then reads only registers (buffer, slot map, lengths), and the verdict gates only the valid and the
-       queue update. Candidate, one cycle.
+       leave.
    * - ``rx_msg_o`` register of ``ag_flit_extract``
      - 1
-     - Unit output register. Not a candidate.
+     - Unit output register, loaded in the verdict cycle when no older flit is queued.
    * - receive buffer entry and class count in ``ag_rxbuf``
      - 1
      - The message is written in w and the stream read is picked from the registered counts in w + 1.
-       Bypassing the store would need an entry and a credit return without a write. Not taken here.
    * - RAM read and ``rd_msg_q`` of ``ag_rxbuf``
      - 2
      - The macro gives data in the cycle after the read, and the output register keeps every output of
-       ``ag_arb`` on a flop. Removing it would shorten every class's read and move the macro's clock-to-output
-       into ``ag_proto``. Not taken here.
+       ``ag_arb`` on a flop.
    * - release FIFO of ``ag_time_release``
-     - 1
-     - Holds the beat until its due cycle and drives ``m_axis``. Not a candidate.
+     - 0 to the due cycle
+     - Holds the beat until its due cycle. A read that finds the FIFO empty drives ``m_axis`` at once.
+
+The nak word (one cycle) and the marker (one cycle) are not registers but can each stall the lane once between
+the choice and the launch. These stages were merged or bypassed, each for one cycle on the path:
+
+* The flit is chosen 2B - 2 cycles later at x8 and x4 (2 and 6 cycles), so the choice is always two cycles
+  ahead of the lane's take of beat 0, as it already was at x16. No logic moved, only the choice cycle.
+* ``window_q`` of ``ag_lane_rx``. The aligned word is taken from the live window (a 32-way barrel shift, five
+  levels of 2:1 multiplexers) behind the input register. The offset search stays registered.
+* The deskew output register. The 8:1 read multiplexer (three levels) and the pass-through of an empty lane
+  (one level) feed the unmap AND-OR tree (five levels) and the code compares (five levels).
+* The deskew FIFO entry of the latest lane. The read starts in the cycle the last lane starts, so that lane
+  passes straight through.
+* The control register of ``ag_lane_destripe``. The vote (a 16-input count and a compare, about 15 levels),
+  framing, lock, descrambler XOR and the beat write enable with its fan-out of 512 now run from the unmap
+  register in one cycle.
+* The extraction queue of ``ag_flit_extract`` for a flit that finds it empty. The message multiplexer reads only
+  registers (buffer, slot map, lengths), and the CRC compare gates only the valid and the queue update.
+* The release FIFO register for a read that finds it empty. The head select is the registered FIFO count, so
+  the port paths from ``rd_msg_q`` gain one multiplexer level ahead of the due-time compare, which had +792 ps
+  to the ``m_axis_tvalid_o`` port in the last synthesis.
+
+These were left as they are:
+
+* A kept pick could be written straight into the staged flit in the choice cycle, one cycle less. That puts
+  the pick handshake of ``ag_proto``, ``ag_arb`` and ``ag_flit`` in front of the choice multiplexer and ties
+  the choice to the pick, which would close a loop through ``pick_ready_o``. If the lead registers the pick
+  handshake, the window has to open one cycle earlier for the same flit, which costs one cycle on this path,
+  unless the kept path bypasses the new register.
+* The beat register of ``ag_lane_tx``. Removing it would move the lane's take to the last word of a beat and
+  break the launch prediction of ``ag_flit_send``.
+* The marker term. A marker ahead of the flit is known only one flit ahead, after the acceptance window of the
+  flit has opened at x16. Arming markers two flits ahead in ``ag_lane_tx`` would let the choice absorb it.
+* ``rd_msg_q`` of ``ag_rxbuf`` and the pick in w + 1. Removing the first shortens every class's read and moves
+  the macro's clock-to-output into ``ag_proto``. Picking in w needs a read of the entry being written.
+* The verdict from the last beat's own CRC tree in its arrival cycle, one cycle less. It puts the 512-input
+  tree (nine levels) in front of the compare and the extraction, and moves every verdict output.
 
 Wrappers and ag_top
 -------------------

@@ -257,10 +257,12 @@ module ag_flit_recv
   end
 
   // ARRIVAL STAMP
-  // The arrive pulse may come with its own start of flit or, at a long lane delay, with the start of the
-  // flit before it, so a pending stamp is used first.
+  // The arrive pulse comes with its own start of flit at x16 and up to four cycles ahead of it at x8 and
+  // x4, never with the start of the flit before. A pulse in the start cycle therefore wins over a pending
+  // one, which keeps a pulse left without its beat (a flit cut by a lane restart) from shifting every
+  // later stamp by a flit.
   assign sof_seen  = rx_beat_valid_i && rx_beat_sof_i;
-  assign sof_stamp = arrive_pend_q ? arrive_stamp_q : time_i;
+  assign sof_stamp = (arrive_pend_q && !rx_flit_arrive_i) ? arrive_stamp_q : time_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,7 +285,7 @@ module ag_flit_recv
       if (flit_en_q && !flit_en_i) begin
         arrive_pend_q <= 1'b0;
       end else if (sof_seen) begin
-        arrive_pend_q <= rx_flit_arrive_i && arrive_pend_q;
+        arrive_pend_q <= 1'b0;
       end else if (rx_flit_arrive_i) begin
         arrive_pend_q <= 1'b1;
       end

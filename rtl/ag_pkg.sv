@@ -437,7 +437,7 @@ package ag_pkg;
   localparam int unsigned SyncRetry = 1024;  // cycles from a sync launch to its retry
   localparam int unsigned ShareW = 2;
   // a flagged stream message on ag_flit's rx_msg_o in cycle w can be on m_axis from w + DetReleaseLat
-  localparam int unsigned DetReleaseLat = 4;
+  localparam int unsigned DetReleaseLat = 3;
 
   // register settings seen by ag_time and the stream units
   typedef struct packed {

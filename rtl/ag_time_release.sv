@@ -70,6 +70,11 @@ module ag_time_release
   logic  [CountW-1:0] count;
   logic  [CountW-1:0] count_next;
   logic               pop;
+  logic               push;
+  logic               pass;  // read arriving at an empty FIFO, presented at once
+  logic               present;
+  logic               taken;
+  beat_t              shown;
 
   ag_msg_fifo #(
       .Width($bits(beat_t)),
@@ -78,7 +83,7 @@ module ag_time_release
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_i      (rx_valid_i),
+      .push_i      (push),
       .push_data_i (rx_beat),
       .pop_i       (pop),
       .valid_o     (head_valid),
@@ -117,24 +122,31 @@ module ag_time_release
   logic               head_seen_q;
   logic               head_shown_q;
 
-  assign slack    = $signed(time_i - head.due);
-  assign head_due = !head.det || !slack[31];
+  // A read that finds the FIFO empty is presented in its arrival cycle and pushed only if it is not taken.
+  // The select is the FIFO count, a register, so the read data passes only a multiplexer and the compare.
+  assign pass     = !head_valid && rx_valid_i;
+  assign present  = head_valid || rx_valid_i;
+  assign shown    = head_valid ? head : rx_beat;
+  assign slack    = $signed(time_i - shown.due);
+  assign head_due = !shown.det || !slack[31];
 
   // A slave step can move time_i backwards while a flagged beat is on the port. The beat then stays
   // valid, because it may not be withdrawn before it is taken.
   always_comb begin
-    if (head_valid) begin
-      m_axis_tvalid_o = head_due || head_shown_q;
+    if (present) begin
+      m_axis_tvalid_o = head_due || (head_valid && head_shown_q);
     end else begin
       m_axis_tvalid_o = abort_q;
     end
   end
 
-  assign pop    = head_valid && m_axis_tvalid_o && m_axis_tready_i;
-  assign late_o = head_valid && !head_seen_q && head.det && !slack[31] && (slack != 0);
+  assign taken = m_axis_tvalid_o && m_axis_tready_i;
+  assign pop = head_valid && taken;
+  assign push = rx_valid_i && !(pass && taken);
+  assign late_o = present && !(head_valid && head_seen_q) && shown.det && !slack[31] && (slack != 0);
 
   // COLD LINK-UP
-  assign abort_taken = !head_valid && abort_q && m_axis_tready_i;
+  assign abort_taken = !present && abort_q && m_axis_tready_i;
 
   // Messages picked before the cold link-up arrive up to RxBufRdLat cycles later. The class is closed
   // from then until the open packet, if any, has been ended, so the abort beat always follows every old
@@ -188,7 +200,7 @@ module ag_time_release
       first_q      <= pending_d != '0;
       pick_q       <= PickW'({pick_q, pick});
       pending_q    <= pending_d;
-      head_seen_q  <= head_valid && !pop;
+      head_seen_q  <= present && !taken;
       head_shown_q <= m_axis_tvalid_o && !m_axis_tready_i;
 
       if (rx_valid_i) begin
@@ -214,11 +226,11 @@ module ag_time_release
 
   // OUTPUT MUX
   // The abort beat follows once the FIFO has drained.
-  assign m_axis_tdata_o  = head_valid ? head.data : '0;
-  assign m_axis_tkeep_o  = head_valid ? head.keep : '0;
-  assign m_axis_tlast_o  = head_valid ? head.last : 1'b1;
-  assign m_axis_tid_o    = head_valid ? head.tid : rx_tid_q;
-  assign m_axis_tdest_o  = head_valid ? head.tdest : rx_tdest_q;
+  assign m_axis_tdata_o  = present ? shown.data : '0;
+  assign m_axis_tkeep_o  = present ? shown.keep : '0;
+  assign m_axis_tlast_o  = present ? shown.last : 1'b1;
+  assign m_axis_tid_o    = present ? shown.tid : rx_tid_q;
+  assign m_axis_tdest_o  = present ? shown.tdest : rx_tdest_q;
 
   // ASSERTIONS
   `AG_ASSERT(OutValidHeld, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o)
@@ -234,17 +246,20 @@ module ag_time_release
   `AG_ASSERT(PendingNoWrap, !cold_start_i && det_read && !det_write_i |-> pending_q != '0)
 
   // never before the due cycle, unless the counter stepped back under a beat already shown
-  `AG_ASSERT(NotEarly, m_axis_tvalid_o && head_valid && head.det && !head_shown_q |-> !slack[31])
+  `AG_ASSERT(
+      NotEarly,
+      m_axis_tvalid_o && present && shown.det && !(head_valid && head_shown_q) |-> !slack[31])
   // a flagged beat one cycle before its due is shown in its due cycle while time runs on by one
   `AG_ASSERT(OnTime, $past(head_valid && head.det && !m_axis_tvalid_o && slack == -32'sd1)
                      && time_i == $past(time_i) + 32'd1 |-> m_axis_tvalid_o)
   `AG_ASSERT(LateShownAtOnce, late_o |-> m_axis_tvalid_o)
-  `AG_ASSERT(LateOncePerBeat, late_o |=> !late_o || $past(pop))
+  `AG_ASSERT(LateOncePerBeat, late_o |=> !late_o || $past(taken))
   `AG_ASSERT_KNOWN(OutValidKnown, m_axis_tvalid_o)
   `AG_ASSERT_KNOWN(FirstKnown, first_o)
   `AG_COVER(FlaggedWaits, head_valid && head.det && !m_axis_tvalid_o)
   `AG_COVER(FlaggedLate, late_o)
   `AG_COVER(FifoFullOfFlagged, 32'(count) == Depth && head.det)
   `AG_COVER(AbortBeat, abort_taken)
+  `AG_COVER(FlaggedPassedAtOnce, pass && rx_beat.det && taken)
 
 endmodule
