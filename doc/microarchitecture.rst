@@ -186,9 +186,9 @@ where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignmen
 lane maps are kept meanwhile, so the peer's last flits still on the wire come out as beats and their headers
 reach ``ag_replay``. A peer that resets can get its first train request to us over a short sideband before its
 last flits have crossed a long wire, and without the drain their acks were lost. The one-way delay measured in
-the top-level tests is the wire delay plus 9 cycles with up to 96 UI of skew, so the last beat of a flit whose
-last word left the peer before it stopped arrives within about 55 cycles at the 40-cycle wire limit, inside the
-64 cycles at every width.
+the top-level tests is the delay of the latest lane plus 4 cycles, so the last beat of a flit whose last word
+left the peer before it stopped arrives within about 50 cycles at the 40-cycle wire limit, inside the 64 cycles
+at every width.
 
 ``rx_flit_mode_o`` falls a few cycles after the drain ends, and ``ag_train`` waits for that before it leaves
 request, so the receive lanes never change to pattern in the middle of a drain. ``rx_locked_o`` is held low
@@ -1459,13 +1459,14 @@ of every flagged beat that has not launched, and asserts that none gets older th
 more for each nak word after the first. Beats accepted before a replay or a link drop are dropped from the
 check.
 
-With ``DetReleaseLat`` at 4, ``TRAINED_MIN`` is D + r + 20 at x16, D + r + 26 at x8 and D + r + 38 at x4. The
-PHY model gives D of about the wire delay plus 10 cycles, so a ``DET_N`` of 64 is reached up to D + r = 44 at
-x16 (a wire of about 34 cycles), 38 at x8 (about 28 cycles) and 26 at x4 (about 16 cycles). At the longest wire
-of the specification, where ``rate_x16`` measures D = 50, the trained minimum is 70 or 71 at x16, 76 or 77 at x8
-and 88 or 89 at x4, so deterministic mode is not available there at any width. The runs below measured the
-time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRAINED_MIN`` less
-``DetReleaseLat``.
+With ``DetReleaseLat`` at 3, ``TRAINED_MIN`` is D + r + 17 at x16, D + r + 21 at x8 and D + r + 29 at x4. In
+the PHY model D is the delay of the latest lane (the wire plus ceil(s / 32) for its skew) plus 4 cycles, so a
+``DET_N`` of 64 is reached up to D + r = 47 at x16, which is the longest wire of the specification with
+96 UI of skew (``det_change`` measures 64 there), 43 at x8 (a wire of about 36 cycles) and 35 at x4 (about 28
+cycles). At a 64-cycle round trip (D = 32) the trained minimum is 61 at x4. On the shortest wire that the
+top-level tests draw (2 cycles, up to 96 UI of skew) ``det_min_x16`` measures 26 at x16, so ``DET_N`` of 24
+and 25 is not reached on any link. The runs below measured the time from acceptance to the far ``rx_msg_o``,
+which the bound allows up to ``TRAINED_MIN`` less ``DetReleaseLat``.
 
 .. list-table::
    :header-rows: 1
@@ -1481,31 +1482,31 @@ time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRA
    * - ``det_send_x16:501``
      - x16
      - 28
-     - 38
-     - 58
-     - 53
-     - 54
+     - 35
+     - 52
+     - 48
+     - 49
    * - ``det_send_x8:502``
      - x8
      - 20
-     - 29
-     - 56
-     - 50
-     - 52
+     - 26
+     - 48
+     - 43
+     - 45
    * - ``det_send_x4:503``
      - x4
      - 1
-     - 11
-     - 49
-     - 44
-     - 45
+     - 8
+     - 37
+     - 33
+     - 34
    * - ``det_send_share1:504`` (share 1)
      - x16
      - 10
-     - 20
-     - 41
+     - 17
      - 34
-     - 37
+     - 29
+     - 31
 
 Stage budget
 ^^^^^^^^^^^^
@@ -1513,9 +1514,36 @@ Stage budget
 Every register that a flagged beat passes from its acceptance on ``s_axis`` to the far ``m_axis`` is listed
 below, in order, with the cycles it adds. B is the beat time and m is 1 when a marker goes ahead of the flit.
 The last synthesis (see the synthesis notes) had no register-to-register path with less than +1,494 ps of the
-3,125 ps cycle at WC, so every stage of this path had about half the cycle to spare. Stages were merged only
-where the merged logic stays well short of the worst path of that run (32 levels), and the last column gives
-the reason.
+3,125 ps cycle at WC, so every stage of this path had about half the cycle to spare, and the release compare
+had +792 ps to the ``m_axis_tvalid_o`` port. The merges below were made on that basis. They have not been
+through ``make synth``. As a check of depth only, each changed unit was mapped alone to generic gates (Yosys
+``synth``, ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, ``ltp -noff``, ports counted as path ends):
+
+.. list-table:: Longest path in generic gates, unit alone
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Before the merges
+     - After
+   * - ``ag_lane_rx``
+     - 29
+     - 29
+   * - ``ag_lane_deskew``
+     - 31
+     - 31
+   * - ``ag_lane_destripe``
+     - 24
+     - 31
+   * - ``ag_flit_extract``
+     - 29
+     - 35
+   * - ``ag_time_release``
+     - 59
+     - 65
+
+The release figure includes the path from the FIFO read pointer through the due-time compare to the ready
+flop, which the last synthesis placed well inside the cycle.
 
 .. list-table:: Sending die
    :header-rows: 1

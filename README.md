@@ -97,27 +97,27 @@ delayed lane, with the other lanes' skew on top.
 | Five-slot messages per cycle at x16, AXI writes and reads beside saturated streams | 0.75 (95% asked) | A to B 0.738, B to A 0.744 | `make test-top` (axi_goodput) |
 | One-slot messages per cycle, the three coherence classes together, 40-cycle wire, default credits, at x16, x8, x4 | 1.0, 1.0, 0.9375 | 1.000, 1.000, 0.937 | `make test-top` (rate_x16, rate_x8, rate_x4) |
 | One class alone at x16, 40-cycle wire, default credits: one-slot request, five-slot snoop with data, stream | 1.0, 0.75, 0.75 | 1.000, 0.750, 0.750 | `make test-top` (rate_x16) |
-| One-slot request class alone at x8, x4, 40-cycle wire | none set | 0.937, 0.763 | `make test-top` (rate_x8, rate_x4) |
-| Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.328 to 0.318, snoop 0.329 to 0.318 per cycle; request stalled: snoop 0.330 to 0.278, response 0.341 to 0.360 | `make test-top` (coh_stall) |
+| One-slot request class alone at x8, x4, 40-cycle wire | none set | 1.000, 0.841 | `make test-top` (rate_x8, rate_x4) |
+| Coherence classes (30% with data) at x16 with one class stalled at the far die, 40-cycle wire | at least half the rate before the stall | response stalled: request 0.331 to 0.339, snoop 0.329 to 0.342 per cycle; request stalled: snoop 0.329 to 0.305, response 0.339 to 0.381 | `make test-top` (coh_stall) |
 | One-slot coherence classes at x4 with one class stalled at the far die | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.234; request stalled: snoop 0.312 to 0.214, response 0.312 to 0.244 | `make test-top` (coh_stall_x4) |
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Stream, coherence and AXI classes with the far coherence response port, then the far request port, stalled | at least half the rate before the stall | every class in both directions, checked per 4,000-cycle window | `make test-top` (axi_isolation) |
 | AXI reads and writes, streams and coherence classes (30% with data) both ways with W held at the far manager port, 40-cycle wire, default credits | at least half the rate before the stall, per window (2,000 cycles at x16, 4,000 at x4) | every class at 62% or more of its rate before the stall in its worst window at x16 (A>B AR), 68% at x4 (A>B AR). Die B holds at most 113 data entries | `make test-top` (axi_w_stall, axi_w_stall_x4) |
-| Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 98.0% (1.911 against 1.950 transfers per cycle, x16, 40-cycle wire), 95.1% while resent flits left at every second flit time | `make test-top` (replay_goodput) |
-| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 34, 34, 35 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
-| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 120, 128, 143 cycles | 72, 76, 77 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 44, 52, 68 cycles | 38, 42, 51 cycles (worst of 21, 26, 23 held samples) | `make test-top` (replay_hold_*_short) |
-| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 120, 128, 142 cycles | 76, 84, 93 cycles (worst of 22, 22, 19 held samples) | `make test-top` (replay_hold_*_long) |
+| Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 98.7% (1.921 against 1.947 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
+| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, short wire | round trip + 8: 38, 46, 61 cycles | 29, 29, 38 cycles (worst of 24) | `make test-top` (replay_start_*_short) |
+| Nak decision to the first resent word on the sender's lanes, x16, x8, x4, long wire | round trip + 8: 114, 122, 137 cycles | 67, 71, 65 cycles (worst of 24) | `make test-top` (replay_start_*_long) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, short wire | round trip + 8: 38, 46, 62 cycles | 33, 38, 37 cycles (worst of 26, 26, 19 held samples) | `make test-top` (replay_hold_*_short) |
+| Nak decision to the first resent word with the nak word held behind a sync flit, x16, x8, x4, long wire | round trip + 8: 114, 122, 136 cycles | 71, 79, 81 cycles (worst of 24, 25, 23 held samples) | `make test-top` (replay_hold_*_long) |
 | Transfers lost, duplicated or reordered under bit errors, across warm retrains and through replay, with stream, coherence and AXI traffic | none | none | `make test-top` (replay_*, retrain, axi_retrain) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
 | Cold link-up from reset | none set | 1,290 to 1,426 cycles | `make test-top` (link_*, lanes) |
 | Lane deskew | 96 UI | 224 UI by construction, 0 to 96 UI run | `make test-unit` (lane_skew), `make test-top` (lanes) |
-| Lane lock in align mode | 256 cycles | 97 to 98 cycles | `make test-unit` (lane_*) |
+| Lane lock in align mode | 256 cycles | 93 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
-| Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 32, 38, 50: 12,799, 6,746 and 3,817 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
-| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 32 to 70, 427 of the 501 link-ups in deterministic mode, 74 refused every N, 107,982 beats of the saturating stream all exact. x8: 37 to 76, 340 and 161, 43,546 beats all exact. x4: 49 to 88, 202 and 299, 13,296 beats all exact. The reverse stream's beats still in flight when the far die starts a register retrain arrive late and are counted in `CNT_LATE`, as the specification allows (x16: 4,055 of 35,028), and every other reverse beat is exact | `make test-top` (det_x16, det_x8, det_x4) |
-| Trained minimum, D the one-way delay and r bit 0 of the round trip | none set (`DET_N` 24 to 64) | D + r + 20, 26 and 38 at x16, x8 and x4. At most 64 up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Worst acceptance-to-far-message time within 1 to 3 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4) |
+| Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 26, 30, 38: 12,865, 6,742 and 3,750 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
+| Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 26 to 64, all 501 link-ups in deterministic mode, 128,084 beats of the saturating stream all exact. x8: 29 to 68, 456 in deterministic mode and 45 refused every N, 57,789 beats all exact. x4: 37 to 76, 350 and 151, 22,524 beats all exact. The reverse stream's beats still in flight when the far die starts a register retrain arrive late and are counted in `CNT_LATE`, as the specification allows (x16: 4,609 of 41,606), and every other reverse beat is exact | `make test-top` (det_x16, det_x8, det_x4) |
+| Trained minimum, D the one-way delay and r bit 0 of the round trip | at x16 on the shortest wire at most 24, at x4 with a 64-cycle round trip at most 64 | D + r + 17, 21 and 29 at x16, x8 and x4, so 61 at x4 with a 64-cycle round trip. 26 at x16 on the shortest wire (2 cycles with up to 96 UI of skew), missed (see the known issues). At most 64 up to the 40-cycle wire at x16 (64 measured there), about 36 at x8 and 28 at x4. Worst acceptance-to-far-message time within 1 to 2 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4, det_min_x16, det_change) |
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
@@ -184,7 +184,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 
 | Item | Reason |
 | --- | --- |
-| Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
+| Deterministic mode is refused on long wires at x8 and x4 | The trained minimum is D + r + 17, 21 and 29 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible up to the 40-cycle wire at x16 but only up to about a 36-cycle wire at x8 and 28 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
+| The trained minimum at x16 on the shortest wire is 26, against a target of 24 | `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI of skew (28 after the first of two attempts), so `DET_N` of 24 and 25 is usable on no link. The stage budget in the microarchitecture document lists what is left: the marker cycle (markers would have to be armed two flits ahead), a kept pick written into the staged flit in the choice cycle (ties the choice to the pick handshake), the beat register of `ag_lane_tx`, the verdict in the last beat's own cycle and the receive buffer's output register. The x4 target (at most 64 at a 64-cycle round trip) is met with 61. |
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
 | Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
@@ -192,5 +193,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
+| The merged stages of the shorter deterministic path have not been through `make synth` | The aligned word from the live window, the deskew read and pass-through into the unmap stage, the vote and beat write from the unmap register, extraction in the verdict cycle and the release pass-through were merged on the slack of the last run, and each changed unit was only mapped alone to generic gates (depths in the microarchitecture document, for example 31 against 24 levels in `ag_lane_destripe` and 65 against 59 in `ag_time_release`). Their slack at WC is not known. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
