@@ -45,7 +45,7 @@ MAKEFLAGS=${flags%% -- *} timeout -k 30 "$limit" make -C "$work" BUILD=build JOB
   test-top TB_TESTS="$test" TB_KNOWN_FAIL= >"$log" 2>&1
 status=$?
 result=$work/build/tb/${test/:/.}.result
-first=$(grep -m 1 -E '^%Error|^ERROR' "$work/build/tb/${test/:/.}.log" 2>/dev/null)
+first=$(grep -m 1 -E '%Error|^ERROR' "$work/build/tb/${test/:/.}.log" 2>/dev/null)
 
 # A build failure or a wall-clock stop is no detection, and neither is a failure found first by another check.
 if ((status == 124)); then
