@@ -82,6 +82,21 @@ module ag_lane_destripe
     end
   end
 
+  // END OF THE PEER'S WORDS
+  // A peer that leaves align or flits sends zero on every lane. That word and all after it are dropped, and
+  // the restart ends the lock, so words the peer never sent cannot count as errors.
+  logic [MaxActive-1:0] lane_zero;
+  logic                 peer_stop;
+  logic                 locked_q;
+
+  always_comb begin
+    for (int l = 0; l < MaxActive; l++) begin
+      lane_zero[l] = !active[l] || (u_word_q[l] == '0);
+    end
+  end
+
+  assign peer_stop = u_valid_q && locked_q && !flush && (lane_zero == '1);
+
   // CLASSIFY BY MAJORITY
   logic [   TallyW-1:0] marker_tally;
   logic [   TallyW-1:0] nak_tally;
@@ -111,7 +126,7 @@ module ag_lane_destripe
                        {1'b0, lanes});
   assign is_marker = u_valid_q && is_control && (marker_tally >= nak_tally);
   assign is_nak = u_valid_q && is_control && (marker_tally < nak_tally);
-  assign is_data = u_valid_q && !is_control;
+  assign is_data = u_valid_q && !is_control && !peer_stop;
   assign marker_now = is_marker && !flush;
   assign nak_now = is_nak && !flush;
   assign data_now = is_data && !flush;
@@ -155,7 +170,6 @@ module ag_lane_destripe
   assign flit_first = is_data && framed_q && (frame_word_q == '0) && (frame_beat_q == '0);
 
   logic arrive_q;
-  logic locked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,6 +311,10 @@ module ag_lane_destripe
         lost_q <= '0;
       end else if (data_now || nak_now) begin
         lost_q <= (&lost_q) ? lost_q : lost_q + 1'b1;
+      end
+
+      if (peer_stop) begin
+        restart_q <= 1'b1;
       end
 
       if (!valid_i || flush) begin

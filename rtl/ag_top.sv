@@ -211,6 +211,8 @@ module ag_top
   logic                                             det_slot;
   logic                                             det_plain;
   logic                                             det_accept;
+  logic             [           31:0]               det_due;
+  logic             [            1:0][        31:0] det_launch_due;
   logic             [            1:0]               det_launch;
   logic                                             tx_new_ok;
 
@@ -298,6 +300,7 @@ module ag_top
   link_credit_msg_t                                 rx_link;
   logic             [      RxBufAw:0]               rxbuf_used;
   logic             [      RxBufAw:0]               rxbuf_data_used;
+  credit_mirror_t                                   credit_mirror;
   logic                                             rxbuf_overflow;
 
   // PROTOCOL LAYER
@@ -355,6 +358,7 @@ module ag_top
       .coh_en_o            (coh_en),
       .rxbuf_used_i        (rxbuf_used),
       .rxbuf_data_used_i   (rxbuf_data_used),
+      .credit_mirror_i     (credit_mirror),
       .rxbuf_overflow_i    (rxbuf_overflow),
       .rx_locked_i         (rx_locked),
       .axi_down_i          (axi_down),
@@ -543,6 +547,7 @@ module ag_top
       .rx_beat_valid_i    (rx_beat_valid),
       .rx_beat_sof_i      (rx_beat_sof),
       .rx_flit_arrive_i   (rx_flit_arrive),
+      .rx_flit_mode_i     (rx_flit_mode),
       .rx_msg_valid_o     (rx_msg_valid),
       .rx_msg_o           (rx_msg),
       .rx_credit_valid_o  (rx_credit_valid),
@@ -563,22 +568,26 @@ module ag_top
       .det_slot_o         (det_slot),
       .det_plain_o        (det_plain),
       .det_launch_o       (det_launch),
+      .det_launch_due_o   (det_launch_due),
       .tx_new_ok_o        (tx_new_ok)
   );
 
   ag_det_bound u_det_bound (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .link_up_i    (train_status.up),
-      .width_i      (width),
-      .one_way_i    (train_status.one_way),
-      .rtt_odd_i    (train_status.rtt[0]),
-      .trained_min_o(trained_min),
-      .tx_drain_o   (tx_drain),
-      .det_accept_i (det_accept),
-      .det_launch_i (det_launch),
-      .tx_new_ok_i  (tx_new_ok),
-      .nak_sent_i   (tx_nak_sent)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .link_up_i       (train_status.up),
+      .width_i         (width),
+      .one_way_i       (train_status.one_way),
+      .rtt_odd_i       (train_status.rtt[0]),
+      .trained_min_o   (trained_min),
+      .tx_drain_o      (tx_drain),
+      .cold_start_i    (cold_start),
+      .det_accept_i    (det_accept),
+      .det_due_i       (det_due),
+      .det_launch_i    (det_launch),
+      .det_due_launch_i(det_launch_due),
+      .tx_new_ok_i     (tx_new_ok),
+      .nak_sent_i      (tx_nak_sent)
   );
 
   ag_arb u_arb (
@@ -619,6 +628,7 @@ module ag_top
       .rx_msg_o          (class_rx_msg),
       .rxbuf_used_o      (rxbuf_used),
       .rxbuf_data_used_o (rxbuf_data_used),
+      .mirror_o          (credit_mirror),
       .rxbuf_overflow_o  (rxbuf_overflow)
   );
 
@@ -666,6 +676,7 @@ module ag_top
       .det_bank_i           (stream_bank),
       .det_plain_i          (det_plain || stream_staged),
       .det_accept_o         (det_accept),
+      .det_due_o            (det_due),
       .axi_en_i             (axi_en),
       .s_axi_awvalid_i      (s_axi_awvalid_i),
       .s_axi_awready_o      (s_axi_awready_o),
