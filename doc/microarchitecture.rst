@@ -207,14 +207,16 @@ open. In up, ``ag_train`` retrains when the flit mode falls, which there only ha
 words, so a peer that resets or stops is still seen as a lost link without any error counted. A peer's
 retrain message that arrives in the same cycle wins, and the retrain is then the peer's.
 
-The zero test is 16 compares of 32 bits and an AND in front of the data flag of the control stage. Data words
+The zero test is 16 compares of 32 bits and an AND in front of the data flag, which also enables the beat
+write. Data words
 are scrambled, so a peer that still sends gives an all-zero cycle only when its payload equals the scrambler
 output on every active lane in that cycle. That flit is lost to a warm retrain and resent by replay.
 
-The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
-is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
-The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
-cycles.
+The arrival pulse is taken after the vote because that is the first point at which a flit's first word is
+known. At x16 it comes with beat 0, and at x8 and x4 one and three cycles ahead of it. A nak word inside the
+first beat of a flit delays that beat by one cycle but not the arrival pulse. The flit layer therefore pairs
+each start-of-flit beat with the arrival pulse of its own cycle, or else with the last one before it, rather
+than counting cycles.
 
 Storage and checks
 ~~~~~~~~~~~~~~~~~~
@@ -227,7 +229,8 @@ cycles after a start-of-flit beat, nak words only in flit mode, never a nak word
 in the flit word stream, a data word with the flit start after every flit-mode marker, no deskew overflow or
 underflow, the first released word is the start marker, a receive mode that differs from the transmit mode only
 in a drain or on its way out of one, one-to-one lane maps, offset held once locked, the newest bits of an
-aligned word three cycles after they entered, one word class per cycle after the vote, and known values on
+aligned word two cycles after they entered, one word class per cycle after the vote, the arrival pulse with
+beat 0 at x16, and known values on
 ready, lock and lane outputs.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
