@@ -1185,7 +1185,7 @@ open packet.
 
 ``dv/unit/release/ag_release_tb.sv`` connects the release to a real ``ag_rxbuf``. A one-slot and a five-slot
 class fill the buffer alongside the stream and are read in 90% of cycles, and due times start near the 32-bit
-wrap. A stream beat written in cycle w gets the due time w + 4 plus a random slack, and never less than one
+wrap. A stream beat written in cycle w gets the due time w + ``DetReleaseLat`` plus a random slack, and never less than one
 more than the due time before it. Each flagged beat must show at its due cycle or, where the test allows late
 beats, after it with exactly one late pulse. ``make test-unit-release`` runs these tests:
 
@@ -1213,7 +1213,7 @@ beats, after it with exactly one late pulse. ``make test-unit-release`` runs the
      - no early beat, 1,279 late, each with one pulse
    * - ``stall``
      - sink ready in 70% of cycles
-     - no early beat, 3,372 late, each with one pulse
+     - no early beat, 3,359 late, each with one pulse
    * - ``reliable``
      - no flagged beat, sink ready in 80% of cycles
      - order kept, priority never set
