@@ -124,26 +124,23 @@ Receive
      - Step
      - Cycle
    * - input
-     - lane word registered per physical lane
-     -
-   * - window
-     - previous and current word as a 64-bit window, 32 offsets starting at bits 1 to 32 compared
+     - lane word registered per physical lane, previous and current word form a 64-bit window
      -
    * - align
-     - aligned word at the locked offset
+     - aligned word taken from the window at the locked offset, while the 32 offsets starting at bits 1 to 32
+       are compared and registered for the search
      -
    * - deskew
-     - 8-word buffer per lane, common read pointer, output register (two cycles for the latest lane)
+     - 8-word buffer per lane with a common read pointer, read without an output register, the latest lane
+       passed straight through
      - e
    * - unmap
-     - logical lanes selected with reversal, marker and nak codes flagged
+     - logical lanes selected with reversal from the buffer read, marker and nak codes flagged
      - e + 1
-   * - control
-     - majority vote, framing, ``rx_flit_arrive_o`` for the first word of a flit
-     - e + 2
-   * - beat
-     - descrambled and written into the beat register, ``rx_beat_valid_o``
-     - e + 3 (x16), e + 4 (x8), e + 6 (x4)
+   * - control and beat
+     - majority vote and framing, descrambled words written into the beat register, ``rx_beat_valid_o``,
+       and ``rx_flit_arrive_o`` for the first word of a flit
+     - e + 2 (x16), e + 3 (x8), e + 5 (x4) for a beat, e + 2 for the arrival
 
 Alignment compares the 32 offsets in parallel and picks the lowest hit with a prefix-OR tree. An offset locks
 when it hits again exactly 32 words later in pattern mode, 16 words later in align mode, or at any distance in
@@ -154,25 +151,28 @@ all 128 counts) and the pattern stream (all 18 lanes) hit only at the true word 
 
 Offset o takes the word that starts at bit o + 1 of the window, so a word that arrives whole on a word
 boundary is taken from the current word and not from the previous one. The last bit of every aligned word
-thus reaches ``word_o`` three cycles after it was on ``lane_i``, and a lane with a skew of s UI adds
+thus reaches ``word_o`` two cycles after it was on ``lane_i``, and a lane with a skew of s UI adds
 ceil(s / 32) cycles to the lane delay, the same as the wire itself. With offsets at bits 0 to 31, skews of 0,
 32, 64 and 96 UI added one more cycle, so two directions with equal wire delays but different skews on the
 latest lane could differ by a cycle and leave an odd lane round trip.
 
-The pattern checker starts at the first aligned word of a lane, which gives the lane number heard. From then
+The word path runs one cycle ahead of the registered search, so the pattern checker takes the aligned word
+one cycle later, in step with the search. The pattern checker starts at the first aligned word of a lane,
+which gives the lane number heard. From then
 on position 0 of every 32-word block is compared with the pattern word and positions 1 to 31 with the
 keystream. Wrong words are counted and saturate at 255. ``pattern_clear_i`` zeroes the count and keeps the
 alignment.
 
 The deskew waits until every active lane is aligned. The first marker seen on any active lane, with count C,
 sets the start count to C + 1. Each lane starts writing at its own marker with that count, so entry 0 of every
-buffer holds the same marker. One cycle after the last lane has started, all buffers are read together, and
-from then on each is written and read every cycle. A lane that starts more than seven cycles after the first
+buffer holds the same marker. All buffers are read together from the cycle in which the last lane starts, and
+from then on each is written and read every cycle. The last lane is then always empty at the read, and an
+empty lane gives its input word, so the read multiplexer is the only logic the latest lane adds. A lane that starts more than seven cycles after the first
 restarts the deskew on the next marker.
 
 From ``tx_flit_launch_o`` to ``rx_flit_arrive_o`` the delay is a fixed number of cycles plus the wire plus
 ceil(s / 32) for the latest active lane, for every width, lane map, reversal and set of dead lanes.
-``make test-unit-lane`` (delay test) measures 8 + ceil(s / 32) cycles through the bench link model, which
+``make test-unit-lane`` (delay test) measures 5 + ceil(s / 32) cycles through the bench link model, which
 registers each word once, for latest-lane skews of 0 to 96 UI.
 
 After the release, the start marker and the next two markers must be right on every active lane, and the
@@ -186,9 +186,9 @@ where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignmen
 lane maps are kept meanwhile, so the peer's last flits still on the wire come out as beats and their headers
 reach ``ag_replay``. A peer that resets can get its first train request to us over a short sideband before its
 last flits have crossed a long wire, and without the drain their acks were lost. The one-way delay measured in
-the top-level tests is the wire delay plus 9 cycles with up to 96 UI of skew, so the last beat of a flit whose
-last word left the peer before it stopped arrives within about 55 cycles at the 40-cycle wire limit, inside the
-64 cycles at every width.
+the top-level tests is the delay of the latest lane plus 4 cycles, so the last beat of a flit whose last word
+left the peer before it stopped arrives within about 50 cycles at the 40-cycle wire limit, inside the 64 cycles
+at every width.
 
 ``rx_flit_mode_o`` falls a few cycles after the drain ends, and ``ag_train`` waits for that before it leaves
 request, so the receive lanes never change to pattern in the middle of a drain. ``rx_locked_o`` is held low
@@ -207,14 +207,16 @@ open. In up, ``ag_train`` retrains when the flit mode falls, which there only ha
 words, so a peer that resets or stops is still seen as a lost link without any error counted. A peer's
 retrain message that arrives in the same cycle wins, and the retrain is then the peer's.
 
-The zero test is 16 compares of 32 bits and an AND in front of the data flag of the control stage. Data words
+The zero test is 16 compares of 32 bits and an AND in front of the data flag, which also enables the beat
+write. Data words
 are scrambled, so a peer that still sends gives an all-zero cycle only when its payload equals the scrambler
 output on every active lane in that cycle. That flit is lost to a warm retrain and resent by replay.
 
-The arrival pulse is taken at the control stage because that is the first point at which a flit's first word
-is known. A nak word inside the first beat of a flit delays that beat by one cycle but not the arrival pulse.
-The flit layer therefore pairs each arrival pulse with the next start-of-flit beat rather than counting
-cycles.
+The arrival pulse is taken after the vote because that is the first point at which a flit's first word is
+known. At x16 it comes with beat 0, and at x8 and x4 one and three cycles ahead of it. A nak word inside the
+first beat of a flit delays that beat by one cycle but not the arrival pulse. The flit layer therefore pairs
+each start-of-flit beat with the arrival pulse of its own cycle, or else with the last one before it, rather
+than counting cycles.
 
 Storage and checks
 ~~~~~~~~~~~~~~~~~~
@@ -227,7 +229,8 @@ cycles after a start-of-flit beat, nak words only in flit mode, never a nak word
 in the flit word stream, a data word with the flit start after every flit-mode marker, no deskew overflow or
 underflow, the first released word is the start marker, a receive mode that differs from the transmit mode only
 in a drain or on its way out of one, one-to-one lane maps, offset held once locked, the newest bits of an
-aligned word three cycles after they entered, one word class per cycle after the vote, and known values on
+aligned word two cycles after they entered, one word class per cycle after the vote, the arrival pulse with
+beat 0 at x16, and known values on
 ready, lock and lane outputs.
 
 Timing: the ASAP7 flow has not been run on the unit. After generic gate mapping in Yosys the deepest
@@ -377,7 +380,9 @@ messages in turn. Apart from the refusal of a link credit message, the take chan
 That refusal is the one path from the lane ready to the arbiter. It starts at the ready register of
 ``ag_lane_tx`` and passes the send path's choice before it reaches ``pick_ready_o``.
 
-The send path chooses the next flit in the cycle ``ag_lane`` takes beat 2 of the current one: a resent flit
+The send path chooses the next flit 2B - 2 cycles after ``ag_lane`` takes beat 2 of the current one, which is
+two cycles before the lane takes beat 0 of the next one, or three with a marker between (B is the beat time
+below). At x16 that is the cycle beat 2 is taken. It chooses a resent flit
 that ``ag_replay`` has staged, when the link is up and pacing allows it, else a waiting control message when
 the nak hold is up, else the packed flit when ``ag_replay`` allows a new flit, the link is up, it holds a
 message or a header credit is waiting, and pacing allows it, else an idle flit. Pacing keeps the next
@@ -395,29 +400,29 @@ marker precedes the next flit.
    * - Cycle
      - Step
    * - d
-     - flit chosen, header and stamp formed, flit staged, beat 3 of the current flit loaded
+     - flit chosen, header and stamp formed, flit staged (at x16 beat 3 of the current flit is loaded)
    * - d + 1
-     - header credit taken and patched in, CRC0 from beats 0 and 1 of the staged flit, beat 0 loaded when the
-       lane takes beat 3
+     - header credit taken and patched in, CRC0 from beats 0 and 1 of the staged flit, beat 0 loaded (as the
+       lane takes beat 3 at x16, while the lane waits at x8 and x4)
    * - d + 2
      - CRC1 from beats 2 and 3
-   * - d + 2B + m
+   * - d + 2 + m
      - beat 0 taken by ``ag_lane`` (CRC0 goes into beat 1 as it is loaded, CRC1 into beat 3)
-   * - d + 2B + m + 2
+   * - d + 4 + m
      - first word on the lanes, ``tx_flit_launch_i``
 
 A pick accepted in cycle p joins the flit chosen at the first choice after p, which gives a pick-to-launch
-time of 2B + 3 + m cycles at best and 6B + 2 + m at worst, plus any nak words, when no pacing or control flit
-intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at worst
-10B + 2 + m cycles after it was accepted. This only happens while the flits leave full, and never to a flagged
+time of 5 + m cycles at best and 4B + 4 + m at worst, plus any nak words and markers, when no pacing or
+control flit intervenes. A pick that joins an open flit while a closed flit waits is sent one choice later, at
+worst 8B + 4 + m cycles after it was accepted. This only happens while the flits leave full, and never to a flagged
 stream beat, which goes into the kept slots of the closed flit.
 
-The stamp of a control message is written at d as ``time_i + 2B + 2 + m``. After the choice the lane takes one
-beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak word planned
-in cycle d or later can move it, because the word planned in d - 1 was the first word of beat 2. So
-``tx_nak_hold_o`` is raised from the cycle after beat 1 is taken while a control message waits, and a control
-flit is chosen only with the hold up. The hold stays up until the flit has launched, or drops after beat 2
-when a resent flit took the choice. A nak word therefore waits at most B - 1 + 2B + 3 + m cycles behind a
+The stamp of a control message is written at d as ``time_i + 4 + m``. From beat 2 of the flit before, the lane
+takes one beat per beat time, so this is the launch cycle as long as no nak word moves the lane. Only a nak
+word planned in the cycle beat 2 is taken or later can move it, because the word planned in the cycle before
+was the first word of beat 2. So ``tx_nak_hold_o`` is raised from the cycle after beat 1 is taken while a
+control message waits, and a control flit is chosen only when the hold was already up as beat 2 was taken.
+The hold stays up until the flit has launched, or drops after the choice when a resent flit took it. A nak word therefore waits at most B - 1 + 2B + 3 + m cycles behind a
 control flit (6 at x16, 9 at x8, 15 at x4, markers included).
 
 A new payload flit is stored in the replay buffer from the staged image, beat 0 in d + 1 (after the header
@@ -450,12 +455,11 @@ Receive
      - beat b on ``rx_beat_i``, written to its flit buffer, CRC tree, message heads of this beat checked, at b
        = 0 header and slot map decoded and the arrival stamp attached
    * - t + 1
-     - CRC accumulated, at b = 3 the verdict taken and the flit queued for extraction
+     - CRC accumulated, at b = 3 the verdict taken, first message picked when no older flit is queued, the
+       rest of the flit queued for extraction
    * - t + 2
      - verdict outputs (``rx_crc_err_o``, ``rx_up_flag_o``, ``ctrl_rx_valid_o``, ``rx_credit_valid_o``,
-       ``rx_expected_seq_o``), first message picked
-   * - t + 3
-     - first message on ``rx_msg_o`` or ``rx_link_o``, then one per cycle
+       ``rx_expected_seq_o``), first message on ``rx_msg_o`` or ``rx_link_o``, then one per cycle
 
 The arrival stamp is ``time_i`` in the cycle of ``rx_flit_arrive_i``. The arrival pulse comes ahead of its
 start-of-flit beat by a number of cycles that a nak word inside beat 0 can change, so the stamp is held until
@@ -464,8 +468,11 @@ the next start of flit takes it.
 Only payload flits take one of the three flit buffers, claimed when beat 0 shows the payload kind. Idle and
 control flits keep only their decoded header. A buffer is freed after its last message or, for a flit that is
 not extracted, at the verdict. Flits are extracted in arrival order from a queue of buffer numbers, and the
-extractor takes the lowest remaining head of the oldest flit each cycle. At x16, back-to-back payload flits of
-four messages hold a buffer for nine cycles, so three buffers are needed and enough. Extraction falls behind
+extractor takes the lowest remaining head of the oldest flit each cycle. When the queue is empty, the flit
+under verdict gives its first head in the verdict cycle. The buffer number, heads and lengths of that flit
+are registers, so the message multiplexer does not wait for the CRC compare, which gates only the valid and
+the queue update. At x16, back-to-back payload flits of
+four messages hold a buffer for eight cycles, from beat 0 to the pick of the last message. Extraction falls behind
 only when a flit carries more messages than its flit time has cycles, which happens after a width increase,
 and the sender's pacing keeps that backlog within the three buffers.
 
@@ -1099,8 +1106,9 @@ Release
 ~~~~~~~
 
 The receive half of ``ag_stream`` is ``ag_time_release``. It keeps a FIFO of four beats in flops, each with
-its deterministic flag and due time, and its head drives ``m_axis``. An unflagged head is shown at once, as in
-reliable mode. A flagged head is shown while ``time_i`` minus its due time, taken as a signed 32-bit number,
+its deterministic flag and due time, and its head drives ``m_axis``. A read that arrives while the FIFO is
+empty drives ``m_axis`` in its arrival cycle instead and is pushed only if it is not taken then. An unflagged
+head is shown at once, as in reliable mode. A flagged head is shown while ``time_i`` minus its due time, taken as a signed 32-bit number,
 is zero or more. Beats leave in FIFO order whatever their flag, so order holds across flagged and unflagged
 beats, and a flagged beat that waits for its due cycle holds back every beat behind it.
 
@@ -1110,7 +1118,8 @@ valid until it is taken, even if a slave's counter step moves ``time_i`` back be
 
 ``m_axis_tvalid_o`` passes through the 32-bit compare of the head's due time with ``time_i``. This is the
 only output of the stream port with logic beyond a multiplexer, and it keeps the release exact across a
-counter step.
+counter step. The head is taken from the FIFO or from the read data (``rd_msg_q`` of ``ag_rxbuf``) by the
+registered FIFO count, so the pass-through adds one multiplexer level to the port paths.
 
 Timing: the ASAP7 flow has not been run on the unit. In a generic Yosys synthesis of the unit alone (``synth``
 and ``abc -g`` to two-input gates, 2,546 flops) the longest path is 59 gates, from the FIFO read pointer
@@ -1150,30 +1159,30 @@ At a cold link-up the count of flagged messages is cleared with the buffer. Read
    * - w + 1
      - stream class read first, read picked
    * - w + 3
-     - ``rd_valid_o``, beat pushed into the FIFO
-   * - w + 4
-     - beat at the FIFO head, shown if its due cycle has come
+     - ``rd_valid_o``, beat shown if the FIFO is empty and its due cycle has come, else pushed into the FIFO
 
-``DetReleaseLat`` in ``ag_pkg`` is therefore 4, and ``ag_det_bound`` adds it to the trained minimum.
+``DetReleaseLat`` in ``ag_pkg`` is therefore 3, and ``ag_det_bound`` adds it to the trained minimum.
 
 Sizing
 ^^^^^^
 
-We claim that every flagged beat k written in cycle w with a due time d of at least w + 4 is shown exactly at
+We claim that every flagged beat k written in cycle w with a due time d of at least w + 3 is shown exactly at
 d, as long as the link has no errors, the sink holds ``m_axis_tready_i`` high and the beats ahead of k were
-on time. Beat k is read in the first cycle from w + 1 in which every beat ahead has been read and the FIFO with
-its reads in flight holds fewer than four beats. That cycle is the latest of three:
+on time. A beat read in cycle t arrives in t + 2 and is shown from then on once every beat ahead has left, so
+it is enough that beat k is read by d - 2. Beat k is read in the first cycle from w + 1 in which every beat
+ahead has been read and the FIFO with its reads in flight holds fewer than four beats. That cycle is the
+latest of three:
 
-* w + 1. The beat then shows at w + 4, which is at most d.
-* The cycle after the read of beat k - 1. Beat k - 1 was read by its own due time minus 3, which is at most
-  d - 4, so beat k is read by d - 3 and shows by d.
+* w + 1, which is at most d - 2.
+* The cycle after the read of beat k - 1. Beat k - 1 was read by its own due time minus 2, which is at most
+  d - 3, so beat k is read by d - 2.
 * The cycle after beat k - 4 leaves the FIFO. The sender accepts at most one beat per cycle, so the due times
   of k - 4 to k - 1 are four different cycles before d, and beat k - 4 leaves by d - 4. Beat k is read by
-  d - 3 and shows by d.
+  d - 3.
 
 An unflagged beat between flagged ones leaves no later than the due time it would have had, because its
 acceptance took one cycle as well, so the argument holds for mixed streams. Four entries match the read loop
-of four cycles (leave, ready and read, arrival, head). The stream share of at most two beats per flit time is
+of three cycles (leave, ready and read, arrival) with one to spare. The stream share of at most two beats per flit time is
 not needed for the bound. It limits the average to one beat every two cycles at x16, so in steady traffic the
 FIFO seldom fills.
 
@@ -1189,7 +1198,7 @@ open packet.
 
 ``dv/unit/release/ag_release_tb.sv`` connects the release to a real ``ag_rxbuf``. A one-slot and a five-slot
 class fill the buffer alongside the stream and are read in 90% of cycles, and due times start near the 32-bit
-wrap. A stream beat written in cycle w gets the due time w + 4 plus a random slack, and never less than one
+wrap. A stream beat written in cycle w gets the due time w + ``DetReleaseLat`` plus a random slack, and never less than one
 more than the due time before it. Each flagged beat must show at its due cycle or, where the test allows late
 beats, after it with exactly one late pulse. ``make test-unit-release`` runs these tests:
 
@@ -1217,7 +1226,7 @@ beats, after it with exactly one late pulse. ``make test-unit-release`` runs the
      - no early beat, 1,279 late, each with one pulse
    * - ``stall``
      - sink ready in 70% of cycles
-     - no early beat, 3,372 late, each with one pulse
+     - no early beat, 3,359 late, each with one pulse
    * - ``reliable``
      - no flagged beat, sink ready in 80% of cycles
      - order kept, priority never set
@@ -1447,24 +1456,25 @@ largest share (2), the terms are:
      - 1
      - a nak word delays either the choice or the launch
    * - choice to the first word on ``lane_tx_o``
-     - 2B + 2 + 1
-     - transmit pipeline of ``ag_flit`` with a marker ahead of the flit
+     - 4 + 1
+     - transmit pipeline of ``ag_flit`` and ``ag_lane`` with a marker ahead of the flit
    * - first word to the far arrival stamp
      - D + r
      - read on the far counter, see below
    * - arrival stamp to the last beat
-     - 4B
-     - receive pipeline of ``ag_lane`` and the beat register
+     - 4B - 1
+     - the arrival pulse comes with the first word of the flit, and the last beat is written with its last
+       word
    * - last beat to the first message on ``rx_msg_o``
-     - 3
+     - 2
      - verdict and extraction, the flagged beat being among the first S messages
    * - ``rx_msg_o`` to ``m_axis``
      - ``DetReleaseLat``
      - release unit
 
-The drain bound is the sum of the first three rows, 2B + 7 cycles (9, 11 and 15 at x16, x8 and x4), and
-covers a beat from its acceptance to the launch of its flit. ``TRAINED_MIN`` is the sum of all rows, D + r +
-6B + 10 + ``DetReleaseLat``, and saturates at 255. The bound needs no knowledge of the traffic in either
+The drain bound is the sum of the first three rows, 9 cycles at every width, and covers a beat from its
+acceptance to the launch of its flit. ``TRAINED_MIN`` is the sum of all rows, D + r + 4B + 10 +
+``DetReleaseLat``, and saturates at 255. The bound needs no knowledge of the traffic in either
 direction: the other classes never take kept slots, link credit messages go only into the slots of the other
 classes, and the die sends control flits only after acceptance has closed and the drain bound has passed.
 Errors are not covered, because a replay or more than one nak word delays a beat past its due time, and it is
@@ -1489,13 +1499,14 @@ beat launches, because flagged beats launch in acceptance order or not at all. A
 with the queues. A launch without an entry is an error of its own. ``make drain-check`` plants a launch one
 flit time late in a copy of the tree and passes only when ``det_min_x16`` then fails on this assertion first.
 
-With ``DetReleaseLat`` at 4, ``TRAINED_MIN`` is D + r + 20 at x16, D + r + 26 at x8 and D + r + 38 at x4. The
-PHY model gives D of about the wire delay plus 10 cycles, so a ``DET_N`` of 64 is reached up to D + r = 44 at
-x16 (a wire of about 34 cycles), 38 at x8 (about 28 cycles) and 26 at x4 (about 16 cycles). At the longest wire
-of the specification, where ``rate_x16`` measures D = 50, the trained minimum is 70 or 71 at x16, 76 or 77 at x8
-and 88 or 89 at x4, so deterministic mode is not available there at any width. The runs below measured the
-time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRAINED_MIN`` less
-``DetReleaseLat``.
+With ``DetReleaseLat`` at 3, ``TRAINED_MIN`` is D + r + 17 at x16, D + r + 21 at x8 and D + r + 29 at x4. In
+the PHY model D is the delay of the latest lane (the wire plus ceil(s / 32) for its skew) plus 4 cycles, so a
+``DET_N`` of 64 is reached up to D + r = 47 at x16, which is the longest wire of the specification with
+96 UI of skew (``det_change`` measures 64 there), 43 at x8 (a wire of about 36 cycles) and 35 at x4 (about 28
+cycles). At a 64-cycle round trip (D = 32) the trained minimum is 61 at x4. On the shortest wire that the
+top-level tests draw (2 cycles, up to 96 UI of skew) ``det_min_x16`` measures 26 at x16, so ``DET_N`` of 24
+and 25 is not reached on any link. The runs below measured the time from acceptance to the far ``rx_msg_o``,
+which the bound allows up to ``TRAINED_MIN`` less ``DetReleaseLat``.
 
 .. list-table::
    :header-rows: 1
@@ -1511,31 +1522,170 @@ time from acceptance to the far ``rx_msg_o``, which the bound allows up to ``TRA
    * - ``det_send_x16:501``
      - x16
      - 28
-     - 38
-     - 58
-     - 53
-     - 54
+     - 35
+     - 52
+     - 48
+     - 49
    * - ``det_send_x8:502``
      - x8
      - 20
-     - 29
-     - 56
-     - 50
-     - 52
+     - 26
+     - 48
+     - 43
+     - 45
    * - ``det_send_x4:503``
      - x4
      - 1
-     - 11
-     - 49
-     - 44
-     - 45
+     - 8
+     - 37
+     - 33
+     - 34
    * - ``det_send_share1:504`` (share 1)
      - x16
      - 10
-     - 20
-     - 41
+     - 17
      - 34
-     - 37
+     - 29
+     - 31
+
+Stage budget
+^^^^^^^^^^^^
+
+Every register that a flagged beat passes from its acceptance on ``s_axis`` to the far ``m_axis`` is listed
+below, in order, with the cycles it adds. B is the beat time and m is 1 when a marker goes ahead of the flit.
+The last synthesis (see the synthesis notes) had no register-to-register path with less than +1,494 ps of the
+3,125 ps cycle at WC, so every stage of this path had about half the cycle to spare, and the release compare
+had +792 ps to the ``m_axis_tvalid_o`` port. The merges below were made on that basis. They have not been
+through ``make synth``. As a check of depth only, each changed unit was mapped alone to generic gates (Yosys
+``synth``, ``abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX``, ``ltp -noff``, ports counted as path ends):
+
+.. list-table:: Longest path in generic gates, unit alone
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Before the merges
+     - After
+   * - ``ag_lane_rx``
+     - 29
+     - 29
+   * - ``ag_lane_deskew``
+     - 31
+     - 31
+   * - ``ag_lane_destripe``
+     - 24
+     - 31
+   * - ``ag_flit_extract``
+     - 29
+     - 35
+   * - ``ag_time_release``
+     - 59
+     - 65
+
+The release figure includes the path from the FIFO read pointer through the due-time compare to the ready
+flop, which the last synthesis placed well inside the cycle.
+
+.. list-table:: Sending die
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Register
+     - Cycles
+     - Why it is there
+   * - ``ag_msg_fifo`` of the stream class in ``ag_stream``
+     - 1
+     - ``s_axis`` is registered before any logic, because the port has 40% of the cycle as input delay.
+   * - kept slot of the packer image in ``ag_flit_pack``
+     - S
+     - The beat is picked from the queue head in the cycle after acceptance and waits in the image for the
+       choice. With a share of S the first beat of a window is accepted S + 1 cycles before the choice.
+   * - staged flit in ``ag_flit_send``
+     - 1
+     - Holds header, stamp and slots for the CRC trees and the replay store. CRC0 must be ready when beat 1
+       is loaded.
+   * - beat output register of ``ag_flit_send``
+     - 1 + m
+     - Beat 0 is loaded in the cycle after the choice and waits for the lane, and for a marker.
+   * - beat register of ``ag_lane_tx``
+     - 1
+     - Holds the beat while its words are striped at x8 and x4.
+   * - ``lane_tx_o`` register of ``ag_lane_tx``
+     - 1
+     - Output port register.
+
+.. list-table:: Receiving die
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Register
+     - Cycles
+     - Why it is there
+   * - input register of ``ag_lane_rx``
+     - 1
+     - Input port register, and the newer half of the 64-bit window.
+   * - aligned word of ``ag_lane_rx``
+     - 1
+     - Deskew input register, loaded from the live window at the registered offset.
+   * - unmap register of ``ag_lane_destripe``
+     - 1
+     - Logical lanes with their marker and nak flags, loaded from the deskew read. The vote needs registered
+       flags.
+   * - beat register of ``ag_lane_destripe``, arrival pulse
+     - B
+     - Beat assembly. The arrival pulse leaves with the first word of a flit.
+   * - CRC tree register of ``ag_flit_recv``
+     - 1
+     - The CRC of the last beat, needed for the verdict. The whole flit is collected before its messages
+       leave.
+   * - ``rx_msg_o`` register of ``ag_flit_extract``
+     - 1
+     - Unit output register, loaded in the verdict cycle when no older flit is queued.
+   * - receive buffer entry and class count in ``ag_rxbuf``
+     - 1
+     - The message is written in w and the stream read is picked from the registered counts in w + 1.
+   * - RAM read and ``rd_msg_q`` of ``ag_rxbuf``
+     - 2
+     - The macro gives data in the cycle after the read, and the output register keeps every output of
+       ``ag_arb`` on a flop.
+   * - release FIFO of ``ag_time_release``
+     - 0 to the due cycle
+     - Holds the beat until its due cycle. A read that finds the FIFO empty drives ``m_axis`` at once.
+
+The nak word (one cycle) and the marker (one cycle) are not registers but can each stall the lane once between
+the choice and the launch. These stages were merged or bypassed, each for one cycle on the path:
+
+* The flit is chosen 2B - 2 cycles later at x8 and x4 (2 and 6 cycles), so the choice is always two cycles
+  ahead of the lane's take of beat 0, as it already was at x16. No logic moved, only the choice cycle.
+* ``window_q`` of ``ag_lane_rx``. The aligned word is taken from the live window (a 32-way barrel shift, five
+  levels of 2:1 multiplexers) behind the input register. The offset search stays registered.
+* The deskew output register. The 8:1 read multiplexer (three levels) and the pass-through of an empty lane
+  (one level) feed the unmap AND-OR tree (five levels) and the code compares (five levels).
+* The deskew FIFO entry of the latest lane. The read starts in the cycle the last lane starts, so that lane
+  passes straight through.
+* The control register of ``ag_lane_destripe``. The vote (a 16-input count and a compare, about 15 levels),
+  framing, lock, descrambler XOR and the beat write enable with its fan-out of 512 now run from the unmap
+  register in one cycle.
+* The extraction queue of ``ag_flit_extract`` for a flit that finds it empty. The message multiplexer reads only
+  registers (buffer, slot map, lengths), and the CRC compare gates only the valid and the queue update.
+* The release FIFO register for a read that finds it empty. The head select is the registered FIFO count, so
+  the port paths from ``rd_msg_q`` gain one multiplexer level ahead of the due-time compare, which had +792 ps
+  to the ``m_axis_tvalid_o`` port in the last synthesis.
+
+These were left as they are:
+
+* A kept pick could be written straight into the staged flit in the choice cycle, one cycle less. That puts
+  the pick handshake of ``ag_proto``, ``ag_arb`` and ``ag_flit`` in front of the choice multiplexer and ties
+  the choice to the pick, which would close a loop through ``pick_ready_o``. If the lead registers the pick
+  handshake, the window has to open one cycle earlier for the same flit, which costs one cycle on this path,
+  unless the kept path bypasses the new register.
+* The beat register of ``ag_lane_tx``. Removing it would move the lane's take to the last word of a beat and
+  break the launch prediction of ``ag_flit_send``.
+* The marker term. A marker ahead of the flit is known only one flit ahead, after the acceptance window of the
+  flit has opened at x16. Arming markers two flits ahead in ``ag_lane_tx`` would let the choice absorb it.
+* ``rd_msg_q`` of ``ag_rxbuf`` and the pick in w + 1. Removing the first shortens every class's read and moves
+  the macro's clock-to-output into ``ag_proto``. Picking in w needs a read of the entry being written.
+* The verdict from the last beat's own CRC tree in its arrival cycle, one cycle less. It puts the 512-input
+  tree (nine levels) in front of the compare and the extraction, and moves every verdict output.
 
 Wrappers and ag_top
 -------------------
