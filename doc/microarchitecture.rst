@@ -107,6 +107,10 @@ The planner follows these rules:
   word may take any planned slot except a marker and the slot after a marker. Requests outside flit mode are
   dropped.
 - Every marker and nak word delays ``tx_beat_ready_o`` by one cycle. Nothing else stalls it.
+- The planner leaves flit mode on ``mode_i`` itself, one cycle before the registered mode, because the framer
+  turns to idle beats in the cycle the flit states end. Otherwise the beat taken in that cycle, the first beat
+  of an idle flit, would follow the last beats of the cut flit on the wire and could complete it with a bad
+  CRC at the peer.
 
 Each physical lane has its own scrambler. In align and flit modes it is seeded with the seed of the logical
 lane it carries, and in pattern mode with the seed of the physical lane. The seed is loaded by every marker and

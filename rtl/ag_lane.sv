@@ -180,10 +180,16 @@ module ag_lane
   end
 
   // TRANSMIT
+  // The framer turns to idle beats in the cycle the flit states end, one cycle before mode_q follows. The
+  // transmit side leaves flit mode with mode_i, so it never sends one of those beats as part of a cut flit.
+  lane_mode_e tx_mode;
+
+  assign tx_mode = ((mode_q == LANE_FLIT) && (mode_i != LANE_FLIT)) ? LANE_OFF : mode_q;
+
   ag_lane_tx u_tx (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .mode_i            (mode_q),
+      .mode_i            (tx_mode),
       .width_i           (width_q),
       .lane_sel_i        (tx_sel_q),
       .lane_logical_i    (tx_logical_q),
