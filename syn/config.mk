@@ -1,6 +1,11 @@
 export PLATFORM    = asap7
 export DESIGN_NAME = ag_top
 
+# The flow's rule for the Yosys netlist names two targets (the netlist and its SDC), so a parallel make runs
+# two Yosys processes on the same files, and one reads the memory report while the other rewrites it. The flow
+# is run serially for that reason. Yosys and OpenROAD take their threads from NUM_CORES.
+.NOTPARALLEL:
+
 AG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # SOURCES
@@ -9,8 +14,15 @@ export VERILOG_FILES        = $(addprefix $(AG_ROOT)/,$(shell grep -E '\.sv$$' $
 export VERILOG_INCLUDE_DIRS = $(AG_ROOT)/rtl
 export SDC_FILE             = $(AG_ROOT)/syn/constraint.sdc
 
+# ABC can hang on a long temporary path where TERM is unset.
+export TMPDIR = /tmp
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Every module keeps its boundary, so the statistics give each unit's own cells and area.
+export SYNTH_MINIMUM_KEEP_SIZE = 0
 export ADDER_MAP_FILE     =
 
 # RAM MACROS
