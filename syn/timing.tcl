@@ -79,8 +79,30 @@ foreach path [find_timing_paths -path_delay max -corner WC -from $launch -group_
   }
 }
 
+# NAMED PATHS
+# Paths that cross a unit boundary without a register, each the worst path through its nets or into its port.
+section $out "NAMED PATHS WC"
+proc named_path { out label args } {
+  # A selection that matches nothing makes the search fail, and the path is then reported as none.
+  if {[catch {find_timing_paths -path_delay max -corner WC -group_path_count 1 {*}$args} paths] ||
+      [llength $paths] == 0} {
+    puts $out "$label none"
+  } else {
+    puts $out "$label [path_line [lindex $paths 0]]"
+  }
+}
+set named [dict create \
+  lane_drain_mode [list -through [get_nets lane_mode*] -to [get_pins u_lane/*/D]] \
+  apb_trained_min [list -from [get_ports pwdata_i*] -to [get_pins u_time/det_open_q*/D]] \
+  pick_handshake [list -through [get_nets pick_ready]] \
+  m_axis_tvalid [list -to [get_ports m_axis_tvalid_o]]]
+dict for {label selection} $named {
+  named_path $out $label {*}$selection
+}
+
 # WORST PATH PER UNIT
-# Flattened names keep the instance path, so endpoints are grouped by it to list each unit's worst path.
+# The netlist is linked flat, and each cell name keeps its instance path, so endpoints are grouped by that
+# path to list each unit's worst path.
 section $out "WORST PER UNIT WC"
 set worst [dict create]
 set violations 0
@@ -88,8 +110,8 @@ foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 200
                 -endpoint_path_count 1 -slack_max 0] {
   incr violations
   set end [get_full_name [get_property $path endpoint]]
-  set parts [split $end .]
-  set unit [expr {[llength $parts] > 1 ? [join [lrange $parts 0 end-1] .] : "(top)"}]
+  set parts [split $end /]
+  set unit [expr {[llength $parts] > 2 ? [join [lrange $parts 0 end-2] /] : "(top)"}]
   set slack [get_property $path slack]
   if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
     dict set worst $unit [list $slack [path_line $path]]
@@ -103,6 +125,16 @@ foreach unit [lsort [dict keys $worst]] {
 section $out "CRITICAL PATH WC"
 close $out
 report_checks -path_delay max -corner WC -fields {fanout cap slew} -digits 1 >> $report_file
+
+set out [open $report_file a]
+section $out "NAMED PATH DETAIL WC"
+close $out
+dict for {label selection} $named {
+  set out [open $report_file a]
+  puts $out "\n--- $label"
+  close $out
+  report_checks -path_delay max -corner WC {*}$selection -fields {fanout cap slew} -digits 1 >> $report_file
+}
 
 set out [open $report_file a]
 section $out "END"
