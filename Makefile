@@ -77,6 +77,7 @@ elab:
 include dv/unit/unit.mk
 include dv/tb/tb.mk
 -include dv/model/model.mk
+include dv/netlist/netlist.mk
 
 test: test-unit test-top
 
