@@ -81,7 +81,9 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
-| `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
+| `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz, cells and area per module, and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
+| `make netlist-x` | the netlist of the last `make synth` reset from X in Icarus, every control output checked for X and Z after the release (outside CI) |
+| `make netlist-sim` | one top-level test (`NETLIST_TEST`, default `lanes:11`) with the netlist of the last `make synth` as both dies (outside CI) |
 | `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
 | `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
@@ -122,8 +124,11 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
-| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
-| Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +308.8 ps, no failing endpoint (the pick handshake from `ag_flit` into `ag_arb`, commit 2eb19c9) | `make synth` |
+| Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +15.2 ps (same run) | `make synth` |
+| Cells and area after synthesis | none set | 550,998 cells with 28 RAM macros, 80,619 flops, 83,428 um² (same run, per unit in `doc/synthesis.rst`) | `make synth` |
+| `make synth` run time | none set | 89 min on two cores of a shared machine, 3.3 GB peak (same run) | `make synth` |
+| Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 200 cycles after the release (371 s) | `make netlist-x NETLIST_X_CYCLES=200` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run | `make ci` (tb-build) |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
@@ -186,11 +191,13 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | --- | --- |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
-| Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
+| Layout has not been run | There is no `make pnr` yet (placement and routing at both corners with port delays). |
+| The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`) has been run on the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
-| Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
-| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
+| Synthesis is timed before placement | `make synth` times the current design with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
+| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. It is the worst path of the design in `make synth`, +308.8 ps at WC before placement through 59 cell levels, from the packer's closed-flit flag through `pick_ready` into the owed credits of `ag_credit_rx` (1,339 ps in `ag_flit`, 1,443 ps in `ag_arb`). Layout will add wire delay to it. |
+| Two units are larger than their job in `make synth` | Found by reading the per-module figures and the RTL, not changed yet. `ag_rxbuf` keeps its two free lists and two next-pointer arrays (256 by 8 bits each) in flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share one register-file macro, at the cost of a read cycle in the list walk. `ag_flit_pack` writes its two flit images through a dynamic image index, so the placement multiplexer is built for each image (56,631 cells for 3,930 flops). Computing each slot's new contents once and enabling only the target image would remove one of the two copies. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
