@@ -79,6 +79,7 @@ include dv/tb/tb.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 -include dv/model/model.mk
+include dv/netlist/netlist.mk
 
 test: test-unit test-top
 

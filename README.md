@@ -82,8 +82,10 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
-| `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
-| `make ci` | lint, elab, test, mutants-ci and coverage in one run, each test and fault a target of its own, longest first |
+| `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz, cells and area per module, and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
+| `make netlist-x` | the netlist of the last `make synth` reset from X in Icarus, every control output checked for X and Z after the release (outside CI) |
+| `make netlist-sim` | one top-level test (`NETLIST_TEST`, default `lanes:11`) with the netlist of the last `make synth` as both dies (outside CI) |
+| `make ci` | lint, elab, test, mutants-ci, coverage and formal in one run, each test and fault a target of its own, longest first |
 | `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
 ## Measured results
@@ -127,13 +129,16 @@ delayed lane, with the other lanes' skew on top.
 | The same pair once the channel stops dropping: the oldest unacknowledged flit acknowledged within a bound | a stated bound | 40 cycles, proved by k-induction of depth 42 at a 3-bit sequence, a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles, 352 s | `make formal` (replay_progress) |
 | `ag_axi_track`: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | proved, unbounded | proved by k-induction of depth 3 at depth 4, 2-bit IDs and bursts of 1 to 4 beats, 36 s | `make formal` (axi_track) |
 | `ag_time_release`: a flagged beat never shown before its due cycle, and shown in it | proved, unbounded | proved by PDR at the product's FIFO depth of 4, 263 s (79 s on a lighter load) | `make formal` (time_release) |
-| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
-| Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run, before the coverage counters, which take about 1.9 times the processor time to build | `make ci` (tb-build) |
 | Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.0% of lines (1,114 of 1,125) and 98.1% of branches (1,303 of 1,328). Every module at 93.3% or more of both, except `ag_det_bound` at 88.9% of its branches (8 of 9, known issues) | `make coverage` |
 | Cover points (`AG_COVER`) hit | all 102 | 90 of 102, the other 12 in the known issues | `make coverage` |
 | Top-level test run time with the coverage counters | none set | 1.65 to 1.76 times the processor time of the build without counters (three tests side by side) | `make test-top` |
 | `make coverage` on 8 cores, `JOBS=8`, with the top-level testbench built and the unit benches built in the run | none set | 28 min 24 s beside two layout runs, a synthesis run, formal proofs and another top-level testbench build and test run (load 24 to 32). The three `det_x*` runs were given a higher priority near the end, so that they stayed inside the 30-minute run limit | `make coverage` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +308.8 ps, no failing endpoint (the pick handshake from `ag_flit` into `ag_arb`, commit 2eb19c9) | `make synth` |
+| Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +15.2 ps (same run) | `make synth` |
+| Cells and area after synthesis | none set | 550,998 cells with 28 RAM macros, 80,619 flops, 83,428 um² (same run, per unit in `doc/synthesis.rst`) | `make synth` |
+| `make synth` run time | none set | 89 min on two cores of a shared machine, 3.3 GB peak (same run) | `make synth` |
+| Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 200 cycles after the release (371 s) | `make netlist-x NETLIST_X_CYCLES=200` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
 
@@ -197,8 +202,9 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The trained minimum at x16 on the shortest wire is 26, against a target of 24 | `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI of skew (28 after the first of two attempts), so `DET_N` of 24 and 25 is usable on no link. The stage budget in the microarchitecture document lists what is left: the marker cycle (markers would have to be armed two flits ahead), a kept pick written into the staged flit in the choice cycle (ties the choice to the pick handshake), the beat register of `ag_lane_tx`, the verdict in the last beat's own cycle and the receive buffer's output register. The x4 target (at most 64 at a 64-cycle round trip) is met with 61. |
 | Twelve cover points are never hit | `ag_credit_rx.LinkBackWithTake`, `ag_credit_tx.RequestStoppedByBubble`, `ag_det_bound.FlaggedLaunchAtBound`, `ag_flit_extract.FullQueue`, `ag_flit_pack.KeptFallback`, `ag_flit_recv.BadForm`, `ag_flit_recv.OverrunSeen`, `ag_lane_deskew.DeskewLateLane`, `ag_replay.HeldHeaderReplaced`, `ag_sideband.MailboxWaits`, `ag_time_sync.SlaveBusyDrop` and `ag_train_rtt.EchoReplaced` have a count of zero in `make coverage`. No unit or top-level test makes these cases yet, and each needs a directed test. They are listed in `COV_KNOWN_MISS` in `dv/coverage/coverage.mk`, so they print KNOWN-MISS and do not fail the target. |
 | `ag_det_bound` reaches 88.9% of its branches (8 of 9) | The branch missed is the saturation of `TRAINED_MIN` at 255, which needs a one-way delay above 200 cycles, five times the longest wire the specification allows. No test runs such a wire. It is in `COV_KNOWN_MISS`. |
-| Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles, so `counts_clean` and `counts_crc` fail | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped are then counted as CRC errors at every retrain and peer reset, against the specification's rule that only errors on words the peer sent count. With no bit error on the lanes, `counts_clean` (seed 701) reads `CNT_CRC` 1 on die A after a register retrain of die A, and on seed 1001 2 to 50 more on a die after each retrain, cleared and set `CTRL.link_en` and die reset. `counts_crc` (seed 702) reads `CNT_CRC` 127 and 148 after a register retrain where the PHY model corrupted 121 and 129 flits sent whole (on seed 1002 also one below on a die just reset). Both are in `TB_KNOWN_FAIL`. |
+| Layout has not been run | There is no `make pnr` yet (placement and routing at both corners with port delays). |
+| The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`) has been run on the netlist. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
@@ -206,7 +212,6 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The sender's credit mirror is not shown in any register, so `regs_mirror` and `replay_credit` fail | The specification gives the credit mirror registers (`HEAD_MIRRORc`, `DATA_MIRRORc`, `POOL_MIRROR`), which this design does not map. `regs_mirror` (seed 173) and `replay_credit` (seed 323), which reads the sender's mirror beside the far stores, stop at the first PSLVERR. Both are in `TB_KNOWN_FAIL`. |
 | The trained minimum is that of the longer stream path, so `det_min_*` and `det_send_*` fail | The specification's trained minimum is D + r + 4B + 13 (B the beat time), for the shortened deterministic stream path, while this design gives D + r + 20, 26 and 38 at x16, x8 and x4. `det_min_x16`, `det_min_x8`, `det_min_x4` and the four `det_send` tests compare `TRAINED_MIN` with the formula and are in `TB_KNOWN_FAIL`. |
 | The survivor of a die reset counts too few drops when its unacknowledged flits cross sequence 0 | `reset_b` on seed 6209 (in `TB_KNOWN_FAIL`): die A's last ack from die B is 242 and its next new flit 17, and die A counts `CNT_DROPPED` 24 and `CNT_COH_LOST` 58 where the reset table of the specification gives 34 and 98. The count matches the beats never sent plus those in flits from sequence 0 on, as if the cold link-up's expected sequence 0 acknowledged flits 242 to 255. The other 19 new seeds of `reset_a` and `reset_b` pass. |
-| Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The merged stages of the shorter deterministic path have not been through `make synth` | The aligned word from the live window, the deskew read and pass-through into the unmap stage, the vote and beat write from the unmap register, extraction in the verdict cycle and the release pass-through were merged on the slack of the last run, and each changed unit was only mapped alone to generic gates (depths in the microarchitecture document, for example 31 against 24 levels in `ag_lane_destripe` and 65 against 59 in `ag_time_release`). Their slack at WC is not known. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
