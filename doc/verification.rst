@@ -1080,12 +1080,163 @@ The survivors of the first runs were handled as follows.
        when ``ag_rxbuf`` holds no R message and so does not read it. Lemmas that every other register holds
        the same value in both copies make an induction of depth 1 enough.
 
+Formal proofs
+-------------
+
+SymbiYosys proves, at small sizes, the properties that simulation reaches least often: order and loss in the
+receive buffer, credit accounting across the link and the bounds of the two round robins. ``make formal`` runs
+every ``dv/formal/NAME.sby`` as a target of its own under the job server and passes only when every proof
+returns ``PASS``. A failed, undecided or timed-out proof, an error and a missing status file all fail the
+target, and so does a proof file without its own time limit.
+
+Each proof file gives its sizes on the ``read_slang`` line (``-G``), its engine, its depth and its wall-clock
+limit (``timeout``). The harness ``dv/formal/ag_fv_NAME.sv`` instantiates the module, drives it from free
+inputs under the stated assumptions and keeps its own model of what the module should hold. The RTL is read
+with ``-DSYNTHESIS``, because ``read_slang`` does not take the modules' concurrent SVA (``$onehot0``,
+``|->``, ``disable iff``), so the harness restates every property as an immediate assertion. The invariants
+that k-induction needs are written in the harness against the module's registers (hierarchical references)
+and are proved along with the properties. Every property that one module can see also has a concurrent SVA
+counterpart in that module, which runs in every unit and top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 10
+
+   * - Proof
+     - Sizes
+     - Engine and bound
+     - Product sizes
+     - Run time
+   * - ``rxbuf``
+     - 8 entries per store, 3 classes
+     - smtbmc with bitwuzla, k-induction of depth 1, unbounded
+     - 256 entries, 9 classes
+     - 818 s
+   * - ``credit``
+     - 9 classes at full width, traffic in classes 0, 3 and 6, far store of 256 entries
+     - smtbmc with bitwuzla, k-induction of depth 1, unbounded
+     - the same
+     - not decided within its limit of 1,500 s, fails
+   * - ``wrr``
+     - 3 requesters, 2-bit weights
+     - ABC ``pdr``, unbounded
+     - 9 requesters, 4-bit weights
+     - 4 s
+
+The run times are wall-clock times on 8 cores shared with other jobs at a load average of about 30, from one
+``make formal`` (``credit``, ``wrr``) and from ``make build/formal/rxbuf.result`` (``rxbuf``). That ``make
+formal`` run held the receive buffer proof at 4 entries and took 25 min 3 s, most of it the credit proof's
+time-out. The credit proof fails the target, see below.
+
+Receive buffer
+~~~~~~~~~~~~~~
+
+``ag_rxbuf`` has the parameters ``Entries`` (per store) and ``Classes``, with the product's 256 and 9 as
+defaults. The proof reads it at 8 entries and 3 classes, where both stores map to flops in ``ag_ram_1r1w``. The
+same harness at 4 entries passed in 59 s. Writes carry any
+class below ``Classes`` and any length of 1 to 5 slots, with flushes, reads ahead of the round robin and class
+ready flags all free. The harness counts the messages of each class written with room and not yet freed, and
+it picks one write of the run as the tracked message, which alone carries a marker bit in its head slot and in
+its data. The proof shows that:
+
+* the class counts, the used counts of both stores and their sums equal the harness's counts,
+* a write without room is dropped and ``overflow_o`` rises in the next cycle, and only then,
+* every read returns the message of the class freed in the cycle before,
+* the tracked message is read out once, in the pick of its class that follows every message written before it
+  in that class, with its data, and no other read carries a marker (a pick in the cycle before a flush still
+  reads out, a flushed message never does),
+* neither free ring hands out an entry that is in use, and every read returns an entry in use,
+* a class that asks for a read and takes part in the pick (it reads ahead, or no class does) is granted
+  within ``Classes`` cycles, so it waits at most 2 cycles at 3 classes.
+
+For the induction the harness walks each class list from its first entry and checks the links, the data
+pointers, the stored class and length, the free rings and the read pipeline against its model. The proof
+leaves out the payload beyond the marker bits (every other bit is written as zero), the RAM macros of the
+product's 256 entries and their simulation model, class numbers of ``Classes`` or more (the module asserts that
+none arrives), and progress of a class whose ready flag stays low.
+A planted change to the append rule (an append to a list whose last entry is read in the same cycle) makes the
+proof fail.
+
+Credits
+~~~~~~~
+
+``ag_credit_tx`` and ``ag_credit_rx`` are proved together at the product's widths with one kind of credit (the
+head credits). The harness adds the far store as a count per class, the header returns, a staged link credit
+message that is either sent or dropped and owed again, and returns in flight that reach the sender at any later
+cycle in any split. A cold start may come at any time. It loads any advertisement whose reservations and pool
+add up to at most 256 and clears the far side. The sender takes only eligible credits, one message per cycle,
+and a message counts in the far store from the cycle it is taken. Classes 0 (AW, request), 3 (R, response) and
+6 (coherence request) carry traffic, and the other six have a zero advertisement and are proved to stay empty.
+The proof shows that:
+
+* per class, the credits in use at the sender (reserved credits taken plus shared entries held) equal the
+  far store's messages plus the credits owed, staged, in flight and in the sender's return register, so
+  credits never go negative,
+* reserved and pool credits never exceed what was advertised, and the pool plus the shared entries held equals
+  the advertised pool,
+* the sender's free credits, the returns in flight and the far store's occupancy add up to the advertised
+  total, so the far store never holds more than 256 messages,
+* ``eligible_o`` equals the eligibility computed directly from the counts, and a request class takes a
+  shared credit only while at least one further pool credit stays free (the bubble rule),
+* owed counts stay within 256 and a header return never offers more than is owed.
+
+The base case passes, but the induction step did not finish within the proof's limit of 1,500 s in the
+measured run, so the proof fails ``make formal``. Without the two sums over the classes (the pool with the
+shared entries, and the total across the link) the step returns within seconds, with counterexamples in which
+the shared entries exceed the pool, so the sums are needed. Shorter runs with yices and boolector were no
+faster than bitwuzla.
+
+The proof leaves out the data credits' mapping of classes 1, 3 and 5 onto their head returns and of the
+coherence classes onto codes 9 to 11, which is done in ``ag_arb``, and the stream credit bank. The data mirror
+is the same module as the head mirror and is not proved separately. The six idle classes run no traffic, so
+the proof covers three of the nine class paths. The link message's urgency flags are not checked.
+
+Weighted round robin
+~~~~~~~~~~~~~~~~~~~~
+
+``ag_wrr`` is proved with 3 requesters and 2-bit weights, weights and requests changing freely. Once a
+requester asks, it is granted within (``Num`` - 1) x 2^``WeightW`` - 1 takes by the others, counted from its
+request or the last clear. That is 7 takes here. The bound is reached: the same proof with a bound of 6 fails
+with a trace of 9 cycles. Grants are
+one-hot, go only to requesters and are never empty while one asks. The product's arbiter (9 requesters,
+4-bit weights, a bound of 127 takes) runs the same check in simulation. The proof with 3 requesters and 4-bit
+weights passed in 345 s on the loaded machine and is left out of the target to keep it short.
+
+Counterparts in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Module assertions
+   * - counts of the receive buffer
+     - ``HeadUsedIsSum``, ``DataUsedIsSum``, ``HeadRingCount``, ``DataRingCount``, ``DataWithinHeads``
+   * - drop and flag
+     - ``DropFlagged``, ``FlagOnlyOnDrop``, ``DropNotWritten``
+   * - order, nothing lost or duplicated
+     - ``ReadInClassOrder`` (each entry keeps its place in its class, checked at the pick), ``ReadDataOfEntry``
+   * - entries handed out once
+     - ``HeadEntryIdle``, ``DataEntryIdle``, ``HeadEntryBusy``, ``DataEntryBusy``
+   * - read pick bound
+     - ``PickWithinBound``, ``RoundRobinMask``
+   * - credits within the advertisement, conservation at the sender, bubble rule
+     - ``ResBound``, ``CapBound``, ``PoolBound``, ``PoolConserved``, ``ReturnWithinOutstanding``, ``BubbleKept``,
+       ``EligibleExact`` (``ag_credit_tx``), ``OwedWithinStore``, ``HdrWithinOwed`` (``ag_credit_rx``)
+   * - round robin bound
+     - ``GrantWithinBound``, ``GrantOneHot``, ``GrantRequested``, ``GrantWhenRequest``
+
+The sum across the link (sender, returns in flight and far store) spans both dies and is proved only. No single
+module sees all of its terms, and the top-level testbench does not add them up.
+
+
 CI
 --
 
-``make ci`` runs lint, elaboration, the unit and top-level tests and ``make mutants-ci`` in one make run under
-one job server of ``JOBS`` slots (all processors unless given). Every test run and every planted fault is a
-target of its own, so the steps overlap and Verilator's C++ builds take their compile slots from the same
+``make ci`` runs lint, elaboration, the unit and top-level tests, ``make mutants-ci`` and ``make formal`` in one
+make run under one job server of ``JOBS`` slots (all processors unless given). Every test run, planted fault
+and proof is a target of its own, so the steps overlap and Verilator's C++ builds take their compile slots from the same
 server. Elaboration starts first, being the longest step that cannot be split. The runs follow in the order
 of ``.ci/times.tsv`` (``make ci-times`` writes it from the last runs), longest first, with runs that have no
 record ahead of them. The faults wait for the top-level testbench, because its build starts the longest chain

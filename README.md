@@ -80,6 +80,7 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make tb-build` | the top-level testbench alone |
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
+| `make formal` | every SymbiYosys proof in `dv/formal`, each in its own job slot, fails unless every one passes |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
 | `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
@@ -121,6 +122,9 @@ delayed lane, with the other lanes' skew on top.
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
+| Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 818 s on the shared machine | `make build/formal/rxbuf.result`, one proof of `make formal` |
+| Credit proof, 9 classes at full width with traffic in classes 0, 3 and 6, far store of 256: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | not decided within its limit of 1,500 s, the target fails | `make formal` (credit) |
+| Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others | unbounded (PDR) | proved in 4 s, and the bound is reached | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
@@ -185,7 +189,10 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Item | Reason |
 | --- | --- |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
-| Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
+| The coverage target is not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points). It does not exist yet. |
+| The credit proof does not finish, so `make formal` and `make ci` fail | The induction step of `dv/formal/credit.sby`, with the pool and the sum of credits across the link, ran past its limit of 1,500 s on bitwuzla, and yices and boolector were no faster. Without those sums the step returns in seconds but is not inductive. The modules' SVA for the pool, the bounds and the bubble rule still run in every test. |
+| `make formal`, now part of `make ci`, takes far longer than a few minutes | The receive buffer proof at 8 entries took 818 s of wall-clock time on the shared machine (a load average of about 30 on 8 cores), and the credit proof runs to its limit of 25 minutes. |
+| The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with traffic in three of the nine classes and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. |
 | Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
