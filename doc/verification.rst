@@ -1155,7 +1155,7 @@ leaves out the payload beyond the marker bits (every other bit is written as zer
 product's 256 entries and their simulation model, class numbers of ``Classes`` or more (the module asserts that
 none arrives), and progress of a class whose ready flag stays low.
 A planted change to the append rule (an append to a list whose last entry is read in the same cycle) makes the
-proof fail.
+proof fail, which was checked at 4 entries.
 
 Credits
 ~~~~~~~
