@@ -1091,7 +1091,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves, at small sizes, the properties that simulation reaches least often: order and loss in the
-receive buffer, credit accounting across the link and the bounds of the two round robins. ``make formal`` runs
+receive buffer, credit accounting across the link, the bounds of the two round robins, replay order and
+progress over a lossy channel, the order of the AXI trackers and the release of flagged stream beats. ``make formal`` runs
 every ``dv/formal/NAME.sby`` as a target of its own under the job server and passes only when every proof
 returns ``PASS``. A failed, undecided or timed-out proof, an error and a missing status file all fail the
 target, and so does a proof file without its own time limit.
@@ -1129,11 +1130,33 @@ counterpart in that module, which runs in every unit and top-level test.
      - ABC ``pdr``, unbounded
      - 9 requesters, 4-bit weights
      - 4 s
+   * - ``replay``
+     - 4-bit sequence, window of 4
+     - smtbmc with yices, k-induction of depth 8, unbounded
+     - 8-bit sequence, window of 32
+     - 66 s
+   * - ``replay_progress``
+     - 3-bit sequence, window of 2, bound of 40 cycles
+     - smtbmc with yices, k-induction of depth 42, unbounded
+     - 8-bit sequence, window of 32
+     - 352 s
+   * - ``axi_track``
+     - depth 4, 2-bit IDs, 1 to 4 beats
+     - smtbmc with yices, k-induction of depth 3, unbounded
+     - depth 32, 8-bit IDs, 1 to 256 beats
+     - 36 s
+   * - ``time_release``
+     - FIFO depth 4
+     - ABC ``pdr``, unbounded
+     - the same
+     - 263 s
 
 The run times are wall-clock times on 8 cores shared with other jobs at a load average of about 30, from one
 ``make formal`` (``credit``, ``wrr``) and from ``make build/formal/rxbuf.result`` (``rxbuf``). That ``make
 formal`` run held the receive buffer proof at 4 entries and took 25 min 3 s, most of it the credit proof's
-time-out. The credit proof fails the target, see below.
+time-out. The credit proof fails the target, see below. The times of ``replay``, ``replay_progress``,
+``axi_track`` and ``time_release`` are from another ``make JOBS=4 formal`` at the same load. Under a lighter
+load ``replay`` took 15 s, ``axi_track`` 12 s and ``time_release`` 79 to 106 s.
 
 Receive buffer
 ~~~~~~~~~~~~~~
@@ -1236,6 +1259,92 @@ Counterparts in simulation
 
 The sum across the link (sender, returns in flight and far store) spans both dies and is proved only. No single
 module sees all of its terms, and the top-level testbench does not add them up.
+
+Replay, AXI trackers and stream release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These proofs follow the same rules as those above. ``ag_replay`` and ``ag_replay_rx`` have the parameters
+``SeqWidth`` and ``Window``, and ``ag_replay`` also ``BeatWidth``, with the product's 8, 32 and 512 as defaults.
+``ag_axi_track`` and ``ag_time_release`` already had their depth as a parameter.
+
+``replay`` (``dv/formal/ag_fv_replay.sv``) joins a sending and a receiving ``ag_replay`` at a 4-bit sequence
+and a window of 4 flits, so the sequence wraps every 16 flits. The sender chooses a flit every 4 to 8 cycles:
+a staged resent flit first, else a new flit when one waits and the unit allows it, else an idle flit that
+carries ``tx_idle_seq_o``. A new flit is stored in the four cycles after its take. Every beat holds its index
+and a tag that counts new flits one bit beyond the sequence, so a flit from the previous pass of the sequence
+numbers has another tag. The receiver sends a header with its ack fields every 4 to 8 cycles, and a
+requested nak word is planned within 2 cycles unless it is withdrawn first. The channel has a one-cycle delay
+and may drop any flit, header or nak word. A corrupted one counts as dropped, because its CRC or check field
+catches it. The proof shows that:
+
+* every flit the receiver accepts carries the tag of the next flit in sending order, so each flit is accepted
+  exactly once and in order, across the wrap,
+* a resent flit leaves the fetch whole, all four beats of one flit,
+* a new flit never takes a slot whose previous flit is unacknowledged, and each store writes the slot of the
+  flit just taken.
+
+It is unbounded, by k-induction of depth 8. Its invariants cover the replay buffer image of every
+unacknowledged flit, the read in flight, the stage and early registers, the flit on the channel, the acks in
+flight (none ahead of the receiver's expected sequence) and the guard and nak timers within their loads.
+
+``replay_progress`` runs the same harness at a 3-bit sequence and a window of 2, with a flit choice every 4
+cycles on both sides, a round trip of 8 cycles for the guard, a nak timer of 16 and a replay timeout of 32
+cycles. The channel may drop until some cycle and never after it. The proof shows, with all the checks of
+``replay``, that after the last drop and after every move of O the oldest unacknowledged flit is acknowledged
+within 40 cycles. It is unbounded, by k-induction of depth 42, which starts the induction step from any state
+that meets the invariants, whatever the timers hold within their loads.
+
+``axi_track`` (``dv/formal/ag_fv_axi_track.sv``) drives one ``ag_axi_track`` of depth 4 with 2-bit IDs and
+bursts of 1 to 4 beats. The port allocates only with ``room_o`` and answers only the IDs it tracks, one beat
+at a time, with the last beat on the burst's last. From any cycle on, the drain answers the head with its ID
+and gives the last beat when nothing is left, as ``ag_axi_sub`` does after a cold link-up, while new requests
+may still arrive. The reference keeps the acceptance order. The proof shows that a free tracker is handed
+out, that every response frees the oldest tracker of its ID, that the head is the oldest tracker with its
+beats left, so the drain completes every tracker once in acceptance order, and that a drain answered every
+cycle with nothing accepted ends within one cycle per beat owed. Count, room and empty flags agree with the
+reference, so no more than the depth is accepted. It is unbounded, by k-induction of depth 3.
+
+``time_release`` (``dv/formal/ag_fv_time_release.sv``) drives ``ag_time_release`` at the product's FIFO depth
+of 4. Reads are picked with ``ready_o`` and return ``RxBufRdLat`` cycles later, each with a free flag, a
+due time from 4 cycles before to 27 after its arrival, and a tag in ``tid``. The time counter counts by one
+and may be stepped to any value, as a slave step does. The proof shows that beats leave in arrival order,
+that a flagged beat is never shown before its due cycle unless a step moved the time back under a beat
+already shown, and that it is shown in its due cycle, or at once when it reaches the port late. It is
+unbounded, by PDR.
+
+The module assertions that restate these properties:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Module assertions
+   * - replay: accepted once and in order, no unacknowledged slot overwritten, a resent flit the right one
+     - ``SlotFreeAtTake``, ``ResentFlitIsNext``, ``WindowBound``, ``SendInWindow``, ``ReadOnlyReplaying``
+       (``ag_replay``), ``ExpectedMovesOnAccept`` (``ag_replay_rx``)
+   * - replay progress
+     - ``ExpiryRestarts`` (``ag_replay``)
+   * - tracker order per ID, drain in acceptance order, depth
+     - ``FreedOldestOfId``, ``HeadOldest``, ``RoomMatchesCount``, ``AllocOnlyWithRoom``, ``CountMatches``
+   * - release never early, on time, late at once
+     - ``NotEarly``, ``OnTime``, ``LateShownAtOnce``
+
+The order checks in ``ag_axi_track`` keep an acceptance stamp per tracker in simulation only. The end-to-end
+replay properties span two units and the channel, so in simulation they are checked by the replay bench and
+the top-level scoreboard, not by one module.
+
+What these proofs leave out:
+
+* ``replay``: warm and cold link-ups, the replay limit and its retrain, the drop walk and its counts, payload
+  from the receiving unit, channel delays longer than one cycle, and the product's 8-bit sequence and window
+  of 32. The channel keeps order, as the lanes do.
+* ``replay_progress``: flit times other than 4 cycles and the two sides' choices in other phases. The bound
+  of 40 cycles holds for these timer values only. The product takes its guard from the measured round trip
+  and its nak timer and replay timeout from registers, and no bound was proved for those values.
+* ``axi_track``: IDs wider than 2 bits, bursts longer than 4 beats, and the port logic of ``ag_axi_sub`` and
+  ``ag_axi_mgr`` around the trackers, including the start of the drain.
+* ``time_release``: the abort beat and the count of reads in flight (``first_o``) are driven but not checked.
 
 
 CI

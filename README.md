@@ -126,10 +126,10 @@ delayed lane, with the other lanes' skew on top.
 | Credit proof, 9 classes at full width with traffic in classes 0, 3 and 6, far store of 256: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | not decided within its limit of 1,500 s, the target fails | `make formal` (credit) |
 | Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others | unbounded (PDR) | proved in 4 s, and the bound is reached | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
-| Two `ag_replay` units over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | proved, unbounded | proved by k-induction of depth 8 at a 4-bit sequence and a window of 4, 66 s | `make formal` (replay) |
-| The same pair once the channel stops dropping: the oldest unacknowledged flit acknowledged within a bound | a stated bound | 40 cycles, proved by k-induction of depth 42 at a 3-bit sequence, a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles, 352 s | `make formal` (replay_progress) |
-| `ag_axi_track`: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | proved, unbounded | proved by k-induction of depth 3 at depth 4, 2-bit IDs and bursts of 1 to 4 beats, 36 s | `make formal` (axi_track) |
-| `ag_time_release`: a flagged beat never shown before its due cycle, and shown in it | proved, unbounded | proved by PDR at the product's FIFO depth of 4, 263 s (79 s on a lighter load) | `make formal` (time_release) |
+| Replay proof, two `ag_replay` units at a 4-bit sequence and a window of 4 over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | unbounded (k-induction) | proved in 66 s (depth 8) | `make formal` (replay) |
+| Replay progress proof, the same pair at a 3-bit sequence and a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles: after the last drop the oldest unacknowledged flit is acknowledged within a bound | a stated bound, unbounded (k-induction) | 40 cycles, proved in 352 s (depth 42). A bound of 16 fails | `make formal` (replay_progress) |
+| AXI tracker proof, depth 4, 2-bit IDs, bursts of 1 to 4 beats: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | unbounded (k-induction) | proved in 36 s (depth 3) | `make formal` (axi_track) |
+| Stream release proof, the product's FIFO depth of 4: a flagged beat never shown before its due cycle, shown in it, and shown at once when late | unbounded (PDR) | proved in 263 s on the shared machine (79 s under a lighter load) | `make formal` (time_release) |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +391.2 ps, no failing endpoint (whole design with the time unit, before the fixes of the last two releases, see the known issues) | `make synth` |
 | Cells and area after synthesis | none set | 515,311 cells with 28 RAM macros, 78,272 um² (same design) | `make synth` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run | `make ci` (tb-build) |
