@@ -577,6 +577,7 @@ class ag_tb_tests;
       "det_min_x16":     test_det_min(WIDTH_X16);
       "det_min_x8":      test_det_min(WIDTH_X8);
       "det_min_x4":      test_det_min(WIDTH_X4);
+      "det_min_low_x16": test_det_min(WIDTH_X16, 1, 64, 24);
       "det_change":      test_det_change();
 
       // time sync

@@ -74,7 +74,7 @@ TB_TESTS += coh_stall_x4:102 stream_stall_x4:122
 
 # deterministic latency
 TB_TESTS += det_x16:401 det_x8:402 det_x4:403
-TB_TESTS += det_min_x16:411 det_min_x8:412 det_min_x4:413
+TB_TESTS += det_min_x16:411 det_min_x8:412 det_min_x4:413 det_min_low_x16:414
 TB_TESTS += det_change:421
 
 # time sync

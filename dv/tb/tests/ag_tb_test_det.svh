@@ -8,6 +8,7 @@ int unsigned det_n_set[NumDies];     // DET_N as the specification keeps it
 longint unsigned det_tm[NumDies];    // TRAINED_MIN from the last link-up
 int unsigned det_refusals;
 int det_off_margin;                  // least lanes-off cycle after a register retrain, minus request plus N
+int unsigned det_skew_max = 96;      // largest lane skew drawn, in UI
 real det_wall_start;
 
 // SETTINGS
@@ -38,7 +39,7 @@ task automatic det_draw_phy(input int wire_cycles);
     dead_mask[lane] = 1'b1;
   end
   // one skew per lane, the same both ways
-  for (int p = 0; p < NumLanes; p++) u_phy.skew[0][p] = $urandom % 97;
+  for (int p = 0; p < NumLanes; p++) u_phy.skew[0][p] = $urandom % (det_skew_max + 1);
   for (int d = 0; d < NumDirs; d++) begin
     u_phy.wire_delay[d] = wire_delay;
     u_phy.reverse[d] = reversed;
@@ -371,7 +372,9 @@ endtask
 // N at the trained minimum, the stream saturating and the reverse AXI and coherence response traffic sharing
 // die A's flits, over several marker intervals. Each of R beats, B responses and coherence responses must
 // move in every window.
-task automatic test_det_min(input width_e width);
+// A target of zero leaves TRAINED_MIN to the formula check alone.
+task automatic test_det_min(input width_e width, input int wire_cycles = 2, input int unsigned skew_max = 96,
+                            input int unsigned tm_target = 0);
   bit allowed;
   int unsigned markers;
   int unsigned windows;
@@ -380,10 +383,14 @@ task automatic test_det_min(input width_e width);
   int unsigned least[3];
   int unsigned flagged;
   det_wall_start = ag_tb_wall_seconds();
-  det_bring_up(width, 2);
+  det_skew_max = skew_max;
+  det_bring_up(width, wire_cycles);
   det_trained_min_check(DieA, width);
   det_trained_min_check(DieB, width);
   det_program(DieA, 1'b1, 1'b1, allowed);
+  if (tm_target != 0 && det_tm[DieA] > tm_target)
+    tb_error($sformatf("x%0d: TRAINED_MIN %0d on a %0d-cycle wire with skews up to %0d UI, target %0d",
+                       width_lanes(width), det_tm[DieA], wire_cycles, skew_max, tm_target));
   if (!allowed) tb_error($sformatf("x%0d: TRAINED_MIN %0d above 64 on the shortest wire", width_lanes(width),
                                    det_tm[DieA]));
   det_mode(DieA, 1'b1);
