@@ -85,6 +85,11 @@ module ag_flit_pack
   // and it decides whether the message is dropped or opens the next one.
   logic                link_held;
 
+  // PLACEMENT DATA
+  logic   [NumSlots-1:0] slot_hit;  // slots the pick fills
+  codes_t                slot_code;
+  slots_t                slot_data;
+
   assign length     = SlotIdxW'(pick_msg_i[6:4]);  // msg_head_t.len
   assign link_held  = (pick_msg_i[ClassW-1:0] == ClassW'(CLS_LINK)) && take_i && !closed_q;
 
@@ -138,12 +143,25 @@ module ag_flit_pack
     end
 
     base = kept_place ? kept_slots(image_d[place].kept) : image_d[place].used;
+    // Each slot's new contents are chosen once and written into the image that takes the pick.
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slot_hit[s]  = 1'b0;
+      slot_code[s] = SLOT_BODY;
+      slot_data[s] = '0;
+      for (int unsigned j = 0; j < MaxMsgSlots; j++) begin
+        if ((SlotIdxW'(j) < length) && (base + SlotIdxW'(j) == SlotIdxW'(s))) begin
+          slot_hit[s]  = 1'b1;
+          slot_code[s] = (j == 0) ? SLOT_HEAD : SLOT_BODY;
+          slot_data[s] = pick_msg_i[SlotW*j+:SlotW];
+        end
+      end
+    end
     if (accept) begin
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        for (int unsigned j = 0; j < MaxMsgSlots; j++) begin
-          if ((SlotIdxW'(j) < length) && (base + SlotIdxW'(j) == SlotIdxW'(s))) begin
-            image_d[place].map[s]   = (j == 0) ? SLOT_HEAD : SLOT_BODY;
-            image_d[place].slots[s] = pick_msg_i[SlotW*j+:SlotW];
+      for (int unsigned i = 0; i < NumImages; i++) begin
+        for (int unsigned s = 0; s < NumSlots; s++) begin
+          if ((place == 1'(i)) && slot_hit[s]) begin
+            image_d[i].map[s]   = slot_code[s];
+            image_d[i].slots[s] = slot_data[s];
           end
         end
       end
