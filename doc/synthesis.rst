@@ -187,9 +187,9 @@ The largest single modules are these:
 - ``ag_flit_extract`` (35,382 cells), ``ag_lane_deskew`` (27,805) and the 18 receive lanes (44,585 with their
   scrambler checkers) follow.
 
-No RTL was changed for size in this release. The two candidates above (``ag_rxbuf``'s pointer arrays in a
-register-file macro, one placement multiplexer shared by both images in ``ag_flit_pack``) are listed in the
-README's known issues.
+After this run ``ag_flit_pack`` was changed to choose each slot's new contents once and write them into the
+image that takes the pick. ``make synth`` has not been rerun since, so the figures above are from before the
+change. ``ag_rxbuf``'s pointer arrays are still flops and are listed in the README's known issues.
 
 Paths across unit boundaries
 ----------------------------

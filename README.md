@@ -199,5 +199,5 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
 | Synthesis is timed before placement | `make synth` times the current design with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. It is the worst path of the design in `make synth`, +308.8 ps at WC before placement through 59 cell levels, from the packer's closed-flit flag through `pick_ready` into the owed credits of `ag_credit_rx` (1,339 ps in `ag_flit`, 1,443 ps in `ag_arb`). Layout will add wire delay to it. |
-| Two units are larger than their job in `make synth` | Found by reading the per-module figures and the RTL, not changed yet. `ag_rxbuf` keeps its two free lists and two next-pointer arrays (256 by 8 bits each) in flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share one register-file macro, at the cost of a read cycle in the list walk. `ag_flit_pack` writes its two flit images through a dynamic image index, so the placement multiplexer is built for each image (56,631 cells for 3,930 flops). Computing each slot's new contents once and enabling only the target image would remove one of the two copies. |
+| `ag_rxbuf` is larger than its job | Found by reading the per-module figures of `make synth` and the RTL, not changed yet. `ag_rxbuf` keeps its two free lists and two next-pointer arrays (256 by 8 bits each) in flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share one register-file macro, at the cost of a read cycle in the list walk. `ag_flit_pack` (56,631 cells for 3,930 flops in the same run) now chooses each slot's new contents once for both flit images, and `make synth` has not been rerun since. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
