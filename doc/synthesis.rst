@@ -288,8 +288,11 @@ with the platform's ASAP7 RVT cell models, ``empty.v`` and our RAM models in ``d
      - 133 s, 6.4 GB
      - ``make netlist-x``
    * - Reset from X, 200 cycles after the release
-     - passed, every control output known, 371 s and 2.4 GB (about one cycle per second)
+     - passed, every control output known, 371 s and 2.4 GB
      - ``make netlist-x NETLIST_X_CYCLES=200``
+   * - Reset from X, 1,000 cycles after the release
+     - passed, every control output known, 1,604 s and 2.4 GB on a loaded machine
+     - ``make netlist-x``
 
 ``make netlist-sim`` was not run. Verilator was measured on unit netlists of the same flow with the same
 cell models: 4,261 cells took 8 s of CPU and 156 MB, and 12,921 cells took 29 s and 417 MB, to verilate

@@ -128,7 +128,7 @@ delayed lane, with the other lanes' skew on top.
 | Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +15.2 ps (same run) | `make synth` |
 | Cells and area after synthesis | none set | 550,998 cells with 28 RAM macros, 80,619 flops, 83,428 um² (same run, per unit in `doc/synthesis.rst`) | `make synth` |
 | `make synth` run time | none set | 89 min on two cores of a shared machine, 3.3 GB peak (same run) | `make synth` |
-| Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 200 cycles after the release (371 s) | `make netlist-x NETLIST_X_CYCLES=200` |
+| Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (1,604 s, 2.4 GB, netlist of commit 2eb19c9) | `make netlist-x` |
 | Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run | `make ci` (tb-build) |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
@@ -192,7 +192,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
 | Layout has not been run | There is no `make pnr` yet (placement and routing at both corners with port delays). |
-| The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`) has been run on the netlist. |
+| The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`, 1,000 cycles) has been run on the netlist. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
