@@ -142,7 +142,7 @@ delayed lane, with the other lanes' skew on top.
 | Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +15.2 ps (same run) | `make synth` |
 | Cells and area after synthesis | none set | 550,998 cells with 28 RAM macros, 80,619 flops, 83,428 um² (same run, per unit in `doc/synthesis.rst`) | `make synth` |
 | `make synth` run time | none set | 89 min on two cores of a shared machine, 3.3 GB peak (same run) | `make synth` |
-| Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 200 cycles after the release (371 s) | `make netlist-x NETLIST_X_CYCLES=200` |
+| Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (1,604 s, 2.4 GB, netlist of commit 2eb19c9) | `make netlist-x` |
 | `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
 
@@ -220,5 +220,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | The trained minimum is that of the longer stream path, so `det_min_*` and `det_send_*` fail | The specification's trained minimum is D + r + 4B + 13 (B the beat time), for the shortened deterministic stream path, while this design gives D + r + 20, 26 and 38 at x16, x8 and x4. `det_min_x16`, `det_min_x8`, `det_min_x4` and the four `det_send` tests compare `TRAINED_MIN` with the formula and are in `TB_KNOWN_FAIL`. |
 | The survivor of a die reset counts too few drops when its unacknowledged flits cross sequence 0 | `reset_b` on seed 6209 (in `TB_KNOWN_FAIL`): die A's last ack from die B is 242 and its next new flit 17, and die A counts `CNT_DROPPED` 24 and `CNT_COH_LOST` 58 where the reset table of the specification gives 34 and 98. The count matches the beats never sent plus those in flits from sequence 0 on, as if the cold link-up's expected sequence 0 acknowledged flits 242 to 255. The other 19 new seeds of `reset_a` and `reset_b` pass. |
 | The merged stages of the shorter deterministic path have not been through `make synth` | The aligned word from the live window, the deskew read and pass-through into the unmap stage, the vote and beat write from the unmap register, extraction in the verdict cycle and the release pass-through were merged on the slack of the last run, and each changed unit was only mapped alone to generic gates (depths in the microarchitecture document, for example 31 against 24 levels in `ag_lane_destripe` and 65 against 59 in `ag_time_release`). Their slack at WC is not known. |
-| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
+| Synthesis is timed before placement | `make synth` times the current design with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
+| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. It is the worst path of the design in `make synth`, +308.8 ps at WC before placement through 59 cell levels, from the packer's closed-flit flag through `pick_ready` into the owed credits of `ag_credit_rx` (1,339 ps in `ag_flit`, 1,443 ps in `ag_arb`). Layout will add wire delay to it. |
+| `ag_rxbuf` is larger than its job | Found by reading the per-module figures of `make synth` and the RTL, not changed yet. `ag_rxbuf` keeps its two free lists and two next-pointer arrays (256 by 8 bits each) in flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share one register-file macro, at the cost of a read cycle in the list walk. `ag_flit_pack` (56,631 cells for 3,930 flops in the same run) now chooses each slot's new contents once for both flit images, and `make synth` has not been rerun since. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
