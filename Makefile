@@ -16,8 +16,8 @@ ifneq ($(filter ci,$(MAKECMDGOALS)),)
 MAKEFLAGS += -k
 endif
 
-.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth clean \
-	ci-times FORCE
+.PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth pnr \
+	pnr-report clean ci-times FORCE
 
 all: lint elab test
 
@@ -120,6 +120,41 @@ synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=ag_timing
 	python3 syn/report.py $(SYN_WORK)/reports/asap7/ag_top/base
+
+# LAYOUT (outside CI, needs OpenROAD-flow-scripts in FLOW_HOME)
+# Every cut is laid out on its own from syn/pnr/config.mk and syn/pnr/constraint.sdc, one cut after another,
+# because a large cut takes about 9 GB. A cut is a module of rtl/ag_top.f, or one at reduced size by its
+# parameters (PNR_PARAMS_cut as NAME VALUE pairs, PNR_MODULE_cut naming the module).
+PNR_CUTS := ag_rst_sync ag_det_bound ag_regs ag_time ag_train
+PNR_UNITS ?= $(PNR_CUTS)
+PNR_CORES ?= 3
+PNR_WORK ?= $(abspath $(BUILD))/pnr
+
+# PORT GROUPS
+# PHY-facing ports, ports of the pick handshake as PATTERN:POINT (see the SDC) and truly asynchronous inputs.
+PNR_ASYNC_ag_rst_sync := rst_ni
+
+pnr_flow = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) PNR_CUT=$(1) PNR_UNIT=$(or $(PNR_MODULE_$(1)),$(1)) \
+	PNR_PARAMS='$(PNR_PARAMS_$(1))' PNR_PHY_PORTS='$(PNR_PHY_$(1))' PNR_CHAIN_PORTS='$(PNR_CHAIN_$(1))' \
+	PNR_ASYNC_PORTS='$(PNR_ASYNC_$(1))'
+
+# A cut whose flow stops is marked, so that its reports from an earlier run are not read as this run's.
+pnr:
+	@$(foreach cut,$(PNR_UNITS),rm -f $(PNR_WORK)/$(cut)/failed; \
+	  mkdir -p $(PNR_WORK)/$(cut); \
+	  $(call pnr_flow,$(cut)) finish > $(PNR_WORK)/$(cut)/flow.log 2>&1 \
+	    && $(call pnr_flow,$(cut)) run RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=ag_layout \
+	      >> $(PNR_WORK)/$(cut)/flow.log 2>&1 \
+	    || { echo "$(cut): flow stopped, see $(PNR_WORK)/$(cut)/flow.log"; touch $(PNR_WORK)/$(cut)/failed; };)
+	python3 syn/pnr/report.py $(PNR_WORK) $(PNR_UNITS)
+
+# Reads the reports of cuts already laid out, without running the flow. With PNR_STAGE=cts, a run stopped
+# after its clock tree is timed there first, and its line fails.
+pnr-report:
+	$(if $(PNR_STAGE),$(foreach cut,$(PNR_UNITS),$(call pnr_flow,$(cut)) run PNR_STAGE=$(PNR_STAGE) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=ag_layout >> $(PNR_WORK)/$(cut)/flow.log 2>&1;))
+	python3 syn/pnr/report.py $(PNR_WORK) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)
