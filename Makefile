@@ -17,7 +17,7 @@ MAKEFLAGS += -k
 endif
 
 .PHONY: ci all lint lint-verilator lint-slang elab test test-unit test-top mutants mutants-ci model synth pnr \
-	pnr-report clean ci-times FORCE
+	pnr-report pnr-chain clean ci-times FORCE
 
 all: lint elab test
 
@@ -125,14 +125,30 @@ synth:
 # Every cut is laid out on its own from syn/pnr/config.mk and syn/pnr/constraint.sdc, one cut after another,
 # because a large cut takes about 9 GB. A cut is a module of rtl/ag_top.f, or one at reduced size by its
 # parameters (PNR_PARAMS_cut as NAME VALUE pairs, PNR_MODULE_cut naming the module).
-PNR_CUTS := ag_rst_sync ag_det_bound ag_regs ag_time ag_train
+PNR_CUTS := ag_rst_sync ag_det_bound ag_time ag_train ag_regs ag_lane_rx ag_lane_tx ag_lane_deskew \
+	ag_lane_destripe ag_credit_rx ag_credit_tx ag_stream ag_coh_class ag_axi_track ag_axi_mgr
 PNR_UNITS ?= $(PNR_CUTS)
 PNR_CORES ?= 3
 PNR_WORK ?= $(abspath $(BUILD))/pnr
 
 # PORT GROUPS
-# PHY-facing ports, ports of the pick handshake as PATTERN:POINT (see the SDC) and truly asynchronous inputs.
+# PHY-facing ports, ports of the pick handshake as PATTERN:TIME (see the SDC) and truly asynchronous inputs.
+PNR_PHY_ag_lane_rx := lane_i
+PNR_PHY_ag_lane_tx := lane_tx_o
 PNR_ASYNC_ag_rst_sync := rst_ni
+
+# The handshake leaves ag_proto at PICK_1, ag_arb at PICK_2, and the ready leaves ag_flit at PICK_3 and ag_arb
+# at PICK_4 (ps after the clock edge). Each unit is given an equal share of the cycle.
+PNR_PICK_1 := 625
+PNR_PICK_2 := 1250
+PNR_PICK_3 := 1875
+PNR_PICK_4 := 2500
+PNR_CHAIN_ag_proto := tx_valid_o:$(PNR_PICK_1) tx_msg_o:$(PNR_PICK_1) tx_ready_i:$(PNR_PICK_4)
+PNR_CHAIN_ag_stream := $(PNR_CHAIN_ag_proto)
+PNR_CHAIN_ag_arb := tx_valid_i:$(PNR_PICK_1) tx_msg_i:$(PNR_PICK_1) pick_valid_o:$(PNR_PICK_2) \
+	pick_msg_o:$(PNR_PICK_2) pick_kept_o:$(PNR_PICK_2) pick_ready_i:$(PNR_PICK_3) tx_ready_o:$(PNR_PICK_4)
+PNR_CHAIN_ag_flit_pack := pick_valid_i:$(PNR_PICK_2) pick_msg_i:$(PNR_PICK_2) pick_kept_i:$(PNR_PICK_2) \
+	pick_ready_o:$(PNR_PICK_3)
 
 pnr_flow = TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) PNR_CUT=$(1) PNR_UNIT=$(or $(PNR_MODULE_$(1)),$(1)) \
@@ -148,6 +164,14 @@ pnr:
 	      >> $(PNR_WORK)/$(cut)/flow.log 2>&1 \
 	    || { echo "$(cut): flow stopped, see $(PNR_WORK)/$(cut)/flow.log"; touch $(PNR_WORK)/$(cut)/failed; };)
 	python3 syn/pnr/report.py $(PNR_WORK) $(PNR_UNITS)
+
+# Delay of each leg of the pick handshake through a unit, from the flow's synthesis of that unit alone.
+pnr-chain:
+	mkdir -p $(PNR_WORK)
+	$(foreach cut,$(PNR_UNITS),$(call pnr_flow,$(cut)) WORK_HOME=$(PNR_WORK)/$(cut)-chain SYNTH_HIERARCHICAL=1 synth \
+	    > $(PNR_WORK)/$(cut).chain.log 2>&1 \
+	  && $(call pnr_flow,$(cut)) WORK_HOME=$(PNR_WORK)/$(cut)-chain SYNTH_HIERARCHICAL=1 run RUN_SCRIPT=$(CURDIR)/syn/pnr/chain.tcl \
+	    RUN_LOG_NAME_STEM=ag_chain >> $(PNR_WORK)/$(cut).chain.log 2>&1 && grep '^LEG' $(PNR_WORK)/$(cut).chain.log;)
 
 # Reads the reports of cuts already laid out, without running the flow. With PNR_STAGE=cts, a run stopped
 # after its clock tree is timed there first, and its line fails.

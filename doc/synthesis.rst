@@ -143,6 +143,191 @@ subordinate into the write tracker, with about half the period to spare. No RTL 
 Limits
 ------
 
-These are pre-placement figures with ideal clocks and no wire load, so they are optimistic. Layout has not
-been run, and the reset and clock trees do not exist yet. Hold slack before the clock tree tells little and is
+These are pre-placement figures with ideal clocks and no wire load, so they are optimistic. The reset and
+clock trees do not exist yet, and layout is described below. Hold slack before the clock tree tells little and is
 printed only to show that the minimum delays are read.
+
+Layout
+------
+
+The whole design is far too large for one run of the stock flow, so ``make pnr`` lays it out in cuts, one
+module of ``rtl/ag_top.f`` at a time, each from RTL to a routed and filled layout. Every cut uses the same
+``syn/pnr/config.mk`` and ``syn/pnr/constraint.sdc``, which take the cut's module, its port groups and, for a
+reduced build, its parameters from the ``Makefile``. The flow settings are those of ``make synth`` (slang front
+end, ``-noabc``, the two RAM macros in both corners' libraries, WC and BC), with 40% core utilization, a
+placement density of 0.55 and a 2 um halo around each macro. The flow's final report step extracts the
+routed wires with OpenRCX, and ``syn/pnr/report.tcl`` then times the layout at both corners with propagated
+clocks. ``syn/pnr/report.py`` reads that report, the synthesis statistics and the router log, prints one line
+per cut, and fails on a missing report, section or figure, on an unrouted net, on a router DRC violation and
+on negative setup, hold, recovery or removal slack at either corner. ``make pnr PNR_UNITS="ag_train ag_regs"``
+runs chosen cuts, and ``make pnr-report`` reads the reports again without running the flow. On three cores
+of a machine shared with other builds, a cut of about 13,000 cells took over 90 minutes to reach detailed
+routing.
+
+Cuts
+~~~~
+
+We chose the cuts from the flow's own synthesis of each unit (``SYNTH_HIERARCHICAL = 1``), which gives these
+sizes. A unit over about 40,000 cells is cut at its submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Cells
+     - Largest parts (cells)
+   * - ``ag_rst_sync``
+     - 5
+     - none
+   * - ``ag_det_bound``
+     - 141
+     - none
+   * - ``ag_time``
+     - 4,261
+     - ``ag_time_sync`` 1,803, ``ag_time_count`` 1,350
+   * - ``ag_train``
+     - 10,811
+     - flattened by the flow
+   * - ``ag_regs``
+     - 12,921
+     - ``ag_sideband`` 1,592
+   * - ``ag_arb``
+     - 87,917
+     - ``ag_rxbuf`` 55,329 (with 20 macros), own logic 11,351, ``ag_credit_rx`` 7,222, two ``ag_credit_tx``
+       4,950 and 4,900
+   * - ``ag_lane``
+     - 111,244
+     - ``ag_lane_deskew`` 27,732, ``ag_lane_tx`` 20,243, ``ag_lane_destripe`` 16,044, 18 ``ag_lane_rx`` of
+       about 2,381 each, own logic 4,464
+   * - ``ag_proto``
+     - 175,238
+     - ``ag_stream`` about 27,500 (two message FIFOs of 13,206 and 12,917), three ``ag_coh_class`` of about
+       19,800, ``ag_axi_sub`` about 51,400 (two ``ag_axi_track`` of about 10,300), ``ag_axi_mgr`` about 36,900
+   * - ``ag_flit``
+     - not finished
+     - the flow's synthesis of ``ag_flit`` alone was stopped after 35 minutes, before mapping
+
+Constraints
+~~~~~~~~~~~
+
+The clock is the 3,125 ps ``core_clock`` of ``make synth``. A port between units faces a register or a few
+gates of the neighbouring unit, so each side gets 40% of the period, as the whole-design constraints give the
+fabric. Ports that face the PHY (``PNR_PHY_PORTS``) get 20%. Every input has a minimum delay of 5% (156 ps),
+every output a minimum of 0, inputs are driven by a ``BUFx4`` and outputs carry 2 fF.
+
+Recovery and removal are timed in layout. A unit's ``rst_ni`` comes from the synchronizer flop in
+``ag_top``, so it is an input with the same delays as any other, and the flow builds and repairs the reset
+tree with the checks in place. Only ``ag_rst_sync`` takes the external reset, and its ``rst_ni`` is the one
+timing exception: a false path, because the reset is asserted at any time and released through the
+synchronizer's two flops.
+
+Pick handshake
+~~~~~~~~~~~~~~
+
+The pick handshake is combinational across three units. The stream valid and message leave ``ag_proto``,
+pass ``ag_arb`` to ``ag_flit_pack`` inside ``ag_flit``, and the ready comes back through ``ag_arb`` to
+``ag_proto`` in the same cycle. Its ports are given as ``PNR_CHAIN_PORTS`` entries of a pattern and the time
+after the clock edge at which the handshake crosses that boundary, so an input arrives then and an output
+must be there by then. The four crossing times (``PNR_PICK_1`` to ``PNR_PICK_4`` in the ``Makefile``) are
+625, 1,250, 1,875 and 2,500 ps, an equal share of the cycle for each of the five legs. We meant to set them in
+proportion to each unit's own delay on the loop, taken from the whole-design timing of ``make synth``, but
+that run did not exist yet.
+
+``make pnr-chain`` measures each leg on the flow's synthesis of one unit before placement, at WC, with the
+input's own delay taken off and a capturing register's setup time added (``syn/pnr/chain.tcl``). These are
+the legs measured so far:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 16
+
+   * - Unit
+     - Leg
+     - Delay (ps)
+   * - ``ag_proto``
+     - registers to ``tx_msg_o`` (``tx_valid_o``)
+     - 360.5 (199.3)
+   * - ``ag_arb``
+     - ``tx_valid_i`` to ``pick_msg_o`` (``pick_valid_o``, ``pick_kept_o``)
+     - 303.4 (254.1, 209.6)
+   * - ``ag_arb``
+     - ``tx_valid_i`` to ``tx_ready_o``
+     - 892.6
+   * - ``ag_arb``
+     - registers to ``tx_ready_o``
+     - 1,041.8
+   * - ``ag_arb``
+     - ``tx_valid_i`` and ``tx_msg_i`` to registers
+     - 1,584.5
+   * - ``ag_proto``
+     - ``tx_ready_i`` to registers
+     - 370.4
+
+The leg through ``ag_flit_pack`` (``pick_msg_i`` to ``pick_ready_o``) and the leg through ``ag_arb`` from
+``pick_ready_i`` to ``tx_ready_o`` were not measured, because the synthesis of ``ag_flit_pack`` and the timing
+of ``ag_arb`` had not finished. The part of the loop measured so far, from an ``ag_proto`` register through
+``ag_arb``'s ready and back to an ``ag_proto`` register, adds up to 1,624 ps of the 3,125 ps period before
+placement. The layout slack at these ports is not known, because neither ``ag_proto``, ``ag_arb`` nor
+``ag_flit_pack`` (nor the ``ag_stream`` cut, which carries ``ag_proto``'s stream leg) was laid out.
+
+Planned cuts
+~~~~~~~~~~~~
+
+``PNR_CUTS`` in the ``Makefile`` lists the cuts of ``make pnr``, each under 40,000 cells: ``ag_rst_sync``,
+``ag_det_bound``, ``ag_time``, ``ag_train``, ``ag_regs``, one receive lane (``ag_lane_rx``), ``ag_lane_tx``,
+``ag_lane_deskew``, ``ag_lane_destripe``, ``ag_credit_rx``, ``ag_credit_tx``, ``ag_stream``, one coherence
+class (``ag_coh_class``), one AXI tracker (``ag_axi_track``) and ``ag_axi_mgr``. Each runs at the
+parameters of its instance. These leave out modules that the list does not cover yet:
+
+* ``ag_rxbuf`` (55,329 cells with its 20 macros) and the own logic of ``ag_arb``, ``ag_axi_sub``,
+  ``ag_proto`` and ``ag_lane``, which have no parameter to reduce them by.
+* ``ag_flit`` and its parts (``ag_flit_send``, ``ag_flit_recv``, ``ag_flit_extract``, ``ag_replay``,
+  ``ag_flit_pack``), whose sizes were not known in time. ``ag_flit_recv`` and ``ag_flit_extract`` can be cut
+  to one flit buffer by ``NumBufs``.
+
+The glue in ``ag_top`` is timed only by ``make synth``.
+
+Results
+~~~~~~~
+
+Only ``ag_train`` and ``ag_regs`` were run, on the RTL of this release. Both were still in detailed routing
+at the end of the session, so the figures below are from the step after the clock tree, timed with
+``make pnr-report PNR_STAGE=cts`` on wires estimated from placement. The router's DRC count is not known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 16 16 14 14
+
+   * - Cut
+     - Cells
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Recovery WC (ps)
+     - Removal BC (ps)
+     - Step reached
+   * - ``ag_train``
+     - 13,783
+     - +925.7
+     - +27.9
+     - +1,382.4
+     - +64.3
+     - detailed routing
+   * - ``ag_regs``
+     - 15,719
+     - -3.1
+     - +31.7
+     - +1,366.2
+     - +59.1
+     - detailed routing
+
+Setup at BC and hold at WC are positive for both (``ag_train`` +1,442.4 and +0.2 ps, ``ag_regs`` +327.1 and
++3.8 ps). The paths from ``rst_ni`` to the asynchronous pins pass eight or nine cells of the built reset
+tree, and the flow's hold repair after the clock tree inserted 83 and 111 buffers. ``ag_regs`` misses setup at WC on one
+path, from ``pstrb_i[0]`` to ``det_next_o[10]`` (-3.1 ps, 15 cell levels). The APB write is decoded into the
+next deterministic settings combinationally, so the path runs from port to port and has only 20% of the
+period left by the 40% delays on both sides. The next worst are ``pstrb_i[0]`` to ``det_cfg_o[9]`` (+15.2 ps,
+14 levels) and ``pwdata_i[0]`` to ``det_next_o[8]`` (+91.6 ps, 12 levels). Registering ``det_next_o`` would
+remove the path, but ``ag_time`` and ``ag_proto`` read it in the cycle of the write, so the change is not
+local and no RTL change was made. The path also depends on the 40% budget of the APB ports, which
+``ag_top`` passes straight through.

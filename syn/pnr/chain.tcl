@@ -16,12 +16,16 @@ foreach entry $::env(PNR_CHAIN_PORTS) {
 }
 
 proc leg { from to } {
-  set paths [find_timing_paths -path_delay max -corner WC {*}$from {*}$to -group_path_count 1 \
-               -endpoint_path_count 1]
-  if {[llength $paths] == 0} {
+  set path ""
+  foreach candidate [find_timing_paths -path_delay max -corner WC {*}$from {*}$to -group_path_count 1 \
+                       -endpoint_path_count 1] {
+    if {$path == "" || [get_property $candidate slack] < [get_property $path slack]} {
+      set path $candidate
+    }
+  }
+  if {$path == ""} {
     return "none"
   }
-  set path [lindex $paths 0]
   set points [get_property $path points]
   set arrival [get_property [lindex $points end] arrival]
   set required [expr {$arrival + [get_property $path slack]}]

@@ -49,6 +49,24 @@ def route_drc(log):
     return int(counts[-1])
 
 
+def reset_checks(sections):
+    # A cut without asynchronous pins has no recovery or removal check to report.
+    figures = {}
+    for corner, check in (("WC", "recovery"), ("BC", "removal")):
+        pins = value(sections, f"RESET {corner}", "async_pins")
+        line = next((line for line in sections[f"RESET {corner}"] if line.startswith(f"worst_{check} ")), None)
+        if line is None:
+            raise ReportError(f"no worst_{check} in RESET {corner}")
+        word = line.split()[1]
+        if pins == 0:
+            figures[check] = None
+        elif word in ("none", "unconstrained"):
+            raise ReportError(f"{pins:.0f} asynchronous pins but no {check} check at {corner}")
+        else:
+            figures[check] = float(word)
+    return figures
+
+
 def read_cut(work, cut):
     if (work / cut / "failed").exists():
         raise ReportError("flow stopped, see flow.log")
@@ -88,19 +106,7 @@ def read_cut(work, cut):
         figures[f"setup {corner}"] = value(sections, f"SETUP {corner}", "worst_slack")
         figures[f"hold {corner}"] = value(sections, f"HOLD {corner}", "worst_slack")
 
-    # Reset checks: a cut without asynchronous pins has none to report.
-    for corner, check in (("WC", "recovery"), ("BC", "removal")):
-        pins = value(sections, f"RESET {corner}", "async_pins")
-        line = next((line for line in sections[f"RESET {corner}"] if line.startswith(f"worst_{check} ")), None)
-        if line is None:
-            raise ReportError(f"no worst_{check} in RESET {corner}")
-        word = line.split()[1]
-        if pins == 0:
-            figures[check] = None
-        elif word in ("none", "unconstrained"):
-            raise ReportError(f"{pins:.0f} asynchronous pins but no {check} check at {corner}")
-        else:
-            figures[check] = float(word)
+    figures.update(reset_checks(sections))
 
     chain = []
     for line in sections["PICK HANDSHAKE WC"]:
@@ -116,8 +122,8 @@ def read_cut(work, cut):
 
 
 def read_stopped(sections, stage, synth_cells):
-    figures = {"stage": stage, "synth_cells": synth_cells, "unrouted": None, "drc": None, "chain": [],
-               "recovery": None, "removal": None}
+    figures = {"stage": stage, "synth_cells": synth_cells, "unrouted": None, "drc": None, "chain": []}
+    figures.update(reset_checks(sections))
     for key, section, name in (("cells", "DESIGN", "cells"), ("macros", "DESIGN", "macros"),
                                ("area", "DESIGN", "area")):
         figures[key] = value(sections, section, name)

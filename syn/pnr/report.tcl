@@ -39,19 +39,27 @@ proc path_line { path } {
 }
 
 proc worst_path { args } {
-  set paths [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $paths] == 0} {
-    return ""
+  set worst ""
+  foreach path [find_timing_paths {*}$args -group_path_count 1 -endpoint_path_count 1] {
+    if {$worst == "" || [get_property $path slack] < [get_property $worst slack]} {
+      set worst $path
+    }
   }
-  return [lindex $paths 0]
+  return $worst
 }
 
-# Bits of one bus share a path, so only the worst path of each pair of start and end buses is listed.
+# Bits of one bus share a path, so only the worst path of each pair of start and end buses is listed. Paths
+# come by path group (reset paths apart), so they are sorted by slack first.
 proc path_list { out delay corner count } {
   puts $out [format "%10s %4s  %s" slack lvls "start -> end"]
-  set seen [dict create]
+  set paths {}
   foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 5000 \
                   -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    lappend paths [list [get_property $path slack] $path]
+  }
+  set seen [dict create]
+  foreach entry [lsort -real -index 0 $paths] {
+    set path [lindex $entry 1]
     set key [regsub -all {\[[0-9]+\]|/[A-Za-z_]+$} \
                "[get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]" ""]
     if {![dict exists $seen $key]} {

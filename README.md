@@ -82,6 +82,7 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
+| `make pnr` | layout of every cut on ASAP7 at 320 MHz, placed, routed and timed at both corners (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`, about 9 GB per cut); `make pnr PNR_UNITS="ag_train"` runs chosen cuts, `make pnr-report` reads their reports again |
 | `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
 | `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
@@ -129,6 +130,20 @@ delayed lane, with the other lanes' skew on top.
 | `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
 
 `make test-top` runs 106 tests and `make test-unit` 46, which all passed in the last `bash .ci/run`, with no known failures. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
+
+### Layout
+
+`make pnr` lays the design out on ASAP7 in cuts of one unit each, because the whole design is over 500,000
+cells (see the layout section of `doc/synthesis.rst` for the cuts, constraints and exceptions). Only
+`ag_train` and `ag_regs` were run. Neither had finished detailed routing by the end of the session, so the
+figures below are those the runs reached after the clock tree, timed with wires estimated from placement
+(`make pnr-report PNR_STAGE=cts`), and the DRC count is not known. The runs used the RTL of commit 51119af
+and the flow files of commit 145edf8.
+
+| Unit | Cells | Macros | Area (um²) | Worst setup slack, WC (ps) | Worst hold slack, BC (ps) | Router DRC | Step reached | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ag_train` | 13,783 | 0 | 1,735.3 | +925.7 | +27.9 | not known | detailed routing | `make pnr PNR_UNITS=ag_train` |
+| `ag_regs` | 15,719 | 0 | 2,021.7 | −3.1 | +31.7 | not known | detailed routing | `make pnr PNR_UNITS=ag_regs` |
 
 ## Planted faults
 
@@ -186,7 +201,11 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | --- | --- |
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
-| Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
+| The synthesized netlist has not been simulated | There is no top-level test or reset-from-X run of the netlist. |
+| Layout has reached detailed routing on two cuts only | `make pnr` was run on `ag_train` and `ag_regs` alone, and neither had finished detailed routing at the end of the session (90 to 100 minutes to reach the router on three cores of a shared machine). Their figures are from the step after the clock tree (`make pnr-report PNR_STAGE=cts`), and their router DRC count and routed slack are not known. The other thirteen cuts of `make pnr` were not run. |
+| `ag_regs` misses setup at WC after the clock tree by 3.1 ps | The path runs from `pstrb_i[0]` to `det_next_o[10]` (15 cell levels), because the next deterministic settings are decoded from the APB write combinationally and read by `ag_time` in the same cycle. With 40% of the period on the input and on the output it has 625 ps. Registering `det_next_o` is not a local change, so the RTL was left as it is. Routing may add to the miss. |
+| Not every module of `rtl/ag_top.f` is in a layout cut | `ag_rxbuf` (55,329 cells with 20 macros) and the own logic of `ag_arb`, `ag_axi_sub`, `ag_proto` and `ag_lane` have no parameter to reduce them below 40,000 cells, and `ag_flit` and its parts are not cut yet because their sizes were not known in time (the flow's synthesis of `ag_flit` alone had not mapped after 35 minutes). The glue in `ag_top` is timed only by `make synth`. |
+| The layout slack of the pick handshake is not known | None of the units on the handshake was laid out. Before placement, the legs measured by `make pnr-chain` from an `ag_proto` register through `ag_arb` to `tx_ready_o` and back to an `ag_proto` register add up to 1,624 ps of 3,125 ps. The legs through `ag_flit_pack` and from `pick_ready_i` through `ag_arb` were not measured. The port budgets give each unit an equal share of the cycle rather than one taken from the whole-design timing. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
