@@ -188,7 +188,7 @@ sizes. A unit over about 40,000 cells is cut at its submodules.
      - ``ag_time_sync`` 1,803, ``ag_time_count`` 1,350
    * - ``ag_train``
      - 10,811
-     - flattened by the flow
+     - the layout run's own synthesis, flat
    * - ``ag_regs``
      - 12,921
      - ``ag_sideband`` 1,592
