@@ -321,7 +321,9 @@ at the end of the session, so the figures below are from the step after the cloc
      - +59.1
      - detailed routing
 
-Setup at BC and hold at WC are positive for both (``ag_train`` +1,442.4 and +0.2 ps, ``ag_regs`` +327.1 and
+After global routing, the flow's own report (``5_global_route.rpt``, worst over both corners) gave a worst
+setup slack of +864.3 ps for ``ag_train`` and -19.9 ps for ``ag_regs``, with four failing endpoints, and no
+hold violation in either. Setup at BC and hold at WC after the clock tree are positive for both (``ag_train`` +1,442.4 and +0.2 ps, ``ag_regs`` +327.1 and
 +3.8 ps). The paths from ``rst_ni`` to the asynchronous pins pass eight or nine cells of the built reset
 tree, and the flow's hold repair after the clock tree inserted 83 and 111 buffers. ``ag_regs`` misses setup at WC on one
 path, from ``pstrb_i[0]`` to ``det_next_o[10]`` (-3.1 ps, 15 cell levels). The APB write is decoded into the

@@ -138,7 +138,9 @@ cells (see the layout section of `doc/synthesis.rst` for the cuts, constraints a
 `ag_train` and `ag_regs` were run. Neither had finished detailed routing by the end of the session, so the
 figures below are those the runs reached after the clock tree, timed with wires estimated from placement
 (`make pnr-report PNR_STAGE=cts`), and the DRC count is not known. The runs used the RTL of commit 51119af
-and the flow files of commit 145edf8.
+and the flow files of commit 145edf8. After global routing, the flow's own report
+(`5_global_route.rpt`, worst over both corners) gave +864.3 ps for `ag_train` and −19.9 ps for `ag_regs`
+(four failing endpoints), with no hold violation in either.
 
 | Unit | Cells | Macros | Area (um²) | Worst setup slack, WC (ps) | Worst hold slack, BC (ps) | Router DRC | Step reached | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -203,7 +205,7 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
 | The synthesized netlist has not been simulated | There is no top-level test or reset-from-X run of the netlist. |
 | Layout has reached detailed routing on two cuts only | `make pnr` was run on `ag_train` and `ag_regs` alone, and neither had finished detailed routing at the end of the session (90 to 100 minutes to reach the router on three cores of a shared machine). Their figures are from the step after the clock tree (`make pnr-report PNR_STAGE=cts`), and their router DRC count and routed slack are not known. The other thirteen cuts of `make pnr` were not run. |
-| `ag_regs` misses setup at WC after the clock tree by 3.1 ps | The path runs from `pstrb_i[0]` to `det_next_o[10]` (15 cell levels), because the next deterministic settings are decoded from the APB write combinationally and read by `ag_time` in the same cycle. With 40% of the period on the input and on the output it has 625 ps. Registering `det_next_o` is not a local change, so the RTL was left as it is. Routing may add to the miss. |
+| `ag_regs` misses setup at WC after the clock tree by 3.1 ps, and by 19.9 ps after global routing | The path runs from `pstrb_i[0]` to `det_next_o[10]` (15 cell levels), because the next deterministic settings are decoded from the APB write combinationally and read by `ag_time` in the same cycle. With 40% of the period on the input and on the output it has 625 ps. Registering `det_next_o` is not a local change, so the RTL was left as it is. |
 | Not every module of `rtl/ag_top.f` is in a layout cut | `ag_rxbuf` (55,329 cells with 20 macros) and the own logic of `ag_arb`, `ag_axi_sub`, `ag_proto` and `ag_lane` have no parameter to reduce them below 40,000 cells, and `ag_flit` and its parts are not cut yet because their sizes were not known in time (the flow's synthesis of `ag_flit` alone had not mapped after 35 minutes). The glue in `ag_top` is timed only by `make synth`. |
 | The layout slack of the pick handshake is not known | None of the units on the handshake was laid out. Before placement, the legs measured by `make pnr-chain` from an `ag_proto` register through `ag_arb` to `tx_ready_o` and back to an `ag_proto` register add up to 1,624 ps of 3,125 ps. The legs through `ag_flit_pack` and from `pick_ready_i` through `ag_arb` were not measured. The port budgets give each unit an equal share of the cycle rather than one taken from the whole-design timing. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
