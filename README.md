@@ -138,7 +138,7 @@ cells (see the layout section of `doc/synthesis.rst` for the cuts, constraints a
 `ag_train` and `ag_regs` were run. Neither had finished detailed routing by the end of the session, so the
 figures below are those the runs reached after the clock tree, timed with wires estimated from placement
 (`make pnr-report PNR_STAGE=cts`), and the DRC count is not known. The runs used the RTL of commit 51119af
-and the flow files of commit 145edf8. After global routing, the flow's own report
+and the port delays and flow settings of commit 145edf8. After global routing, the flow's own report
 (`5_global_route.rpt`, worst over both corners) gave +864.3 ps for `ag_train` and −19.9 ps for `ag_regs`
 (four failing endpoints), with no hold violation in either.
 
