@@ -86,6 +86,7 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz, cells and area per module, and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
 | `make netlist-x` | the netlist of the last `make synth` reset from X in Icarus, every control output checked for X and Z after the release (outside CI) |
 | `make netlist-sim` | one top-level test (`NETLIST_TEST`, default `lanes:11`) with the netlist of the last `make synth` as both dies (outside CI) |
+| `make pnr` | layout of every cut on ASAP7 at 320 MHz, placed, routed and timed at both corners (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`, about 9 GB per cut); `make pnr PNR_UNITS="ag_train"` runs chosen cuts, `make pnr-report` reads their reports again |
 | `make ci` | lint, elab, test, mutants-ci, coverage and formal in one run, each test and fault a target of its own, longest first |
 | `make ci-times` | writes `.ci/times.tsv`, the run times of the last `make ci` that order the next one |
 
@@ -148,6 +149,22 @@ delayed lane, with the other lanes' skew on top.
 
 `make test-top` runs 106 tests and `make test-unit` 47, with no known failures. All but `replay_cold_ack`, added since, passed in the last `bash .ci/run`, and `make test-unit` passes it. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
 
+### Layout
+
+`make pnr` lays the design out on ASAP7 in cuts of one unit each, because the whole design is over 500,000
+cells (see the layout section of `doc/synthesis.rst` for the cuts, constraints and exceptions). Only
+`ag_train` and `ag_regs` were run. Neither had finished detailed routing by the end of the session, so the
+figures below are those the runs reached after the clock tree, timed with wires estimated from placement
+(`make pnr-report PNR_STAGE=cts`), and the DRC count is not known. The runs used the RTL of commit 51119af
+and the port delays and flow settings of commit 145edf8. After global routing, the flow's own report
+(`5_global_route.rpt`, worst over both corners) gave +864.3 ps for `ag_train` and −19.9 ps for `ag_regs`
+(four failing endpoints), with no hold violation in either.
+
+| Unit | Cells | Macros | Area (um²) | Worst setup slack, WC (ps) | Worst hold slack, BC (ps) | Router DRC | Step reached | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ag_train` | 13,783 | 0 | 1,735.3 | +925.7 | +27.9 | not known | detailed routing | `make pnr PNR_UNITS=ag_train` |
+| `ag_regs` | 15,719 | 0 | 2,021.7 | −3.1 | +31.7 | not known | detailed routing | `make pnr PNR_UNITS=ag_regs` |
+
 ## Planted faults
 
 The faults in `dv/mutants/table.tsv` are deliberate test bugs. They are drawn by `dv/mutants/draw.sh` and
@@ -207,11 +224,14 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Twelve cover points are never hit | `ag_credit_rx.LinkBackWithTake`, `ag_credit_tx.RequestStoppedByBubble`, `ag_det_bound.FlaggedLaunchAtBound`, `ag_flit_extract.FullQueue`, `ag_flit_pack.KeptFallback`, `ag_flit_recv.BadForm`, `ag_flit_recv.OverrunSeen`, `ag_lane_deskew.DeskewLateLane`, `ag_replay.HeldHeaderReplaced`, `ag_sideband.MailboxWaits`, `ag_time_sync.SlaveBusyDrop` and `ag_train_rtt.EchoReplaced` have a count of zero in `make coverage`. No unit or top-level test makes these cases yet, and each needs a directed test. They are listed in `COV_KNOWN_MISS` in `dv/coverage/coverage.mk`, so they print KNOWN-MISS and do not fail the target. |
 | `ag_det_bound` reaches 88.9% of its branches (8 of 9) | The branch missed is the saturation of `TRAINED_MIN` at 255, which needs a one-way delay above 200 cycles, five times the longest wire the specification allows. No test runs such a wire. It is in `COV_KNOWN_MISS`. |
 | After the flit states end the receive lanes stay in flit mode for 64 cycles, so `counts_clean` and `counts_crc` fail | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped are then counted as CRC errors at every retrain and peer reset, against the specification's rule that only errors on words the peer sent count. With no bit error on the lanes, `counts_clean` (seed 701) reads `CNT_CRC` 1 on die A after a register retrain of die A, and on seed 1001 2 to 50 more on a die after each retrain, cleared and set `CTRL.link_en` and die reset. `counts_crc` (seed 702) reads `CNT_CRC` 127 and 148 after a register retrain where the PHY model corrupted 121 and 129 flits sent whole (on seed 1002 also one below on a die just reset). Both are in `TB_KNOWN_FAIL`. |
-| Layout has not been run | There is no `make pnr` yet (placement and routing at both corners with port delays). |
 | The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`) has been run on the netlist. |
 | The credit proof does not finish, so `make formal` and `make ci` fail | The induction step of `dv/formal/credit.sby`, with the pool and the sum of credits across the link, ran past its limit of 1,500 s on bitwuzla, and yices and boolector were no faster. Without those sums the step returns in seconds but is not inductive. The modules' SVA for the pool, the bounds and the bubble rule still run in every test. |
 | `make formal`, now part of `make ci`, takes far longer than a few minutes | The receive buffer proof at 8 entries took 818 s of wall-clock time on the shared machine (a load average of about 30 on 8 cores), and the credit proof runs to its limit of 25 minutes. |
 | The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with traffic in three of the nine classes and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. |
+| Layout has reached detailed routing on two cuts only | `make pnr` was run on `ag_train` and `ag_regs` alone, and neither had finished detailed routing at the end of the session (90 to 100 minutes to reach the router on three cores of a shared machine). Their figures are from the step after the clock tree (`make pnr-report PNR_STAGE=cts`), and their router DRC count and routed slack are not known. The other thirteen cuts of `make pnr` were not run. |
+| `ag_regs` misses setup at WC after the clock tree by 3.1 ps, and by 19.9 ps after global routing | The path runs from `pstrb_i[0]` to `det_next_o[10]` (15 cell levels), because the next deterministic settings are decoded from the APB write combinationally and read by `ag_time` in the same cycle. With 40% of the period on the input and on the output it has 625 ps. Registering `det_next_o` is not a local change, so the RTL was left as it is. |
+| Not every module of `rtl/ag_top.f` is in a layout cut | `ag_rxbuf` (55,329 cells with 20 macros) and the own logic of `ag_arb`, `ag_axi_sub`, `ag_proto` and `ag_lane` have no parameter to reduce them below 40,000 cells, and `ag_flit` and its parts are not cut yet because their sizes were not known in time (the flow's synthesis of `ag_flit` alone had not mapped after 35 minutes). The glue in `ag_top` is timed only by `make synth`. |
+| The layout slack of the pick handshake is not known | None of the units on the handshake was laid out. Before placement, the legs measured by `make pnr-chain` from an `ag_proto` register through `ag_arb` to `tx_ready_o` and back to an `ag_proto` register add up to 1,624 ps of 3,125 ps. The legs through `ag_flit_pack` and from `pick_ready_i` through `ag_arb` were not measured. The port budgets give each unit an equal share of the cycle rather than one taken from the whole-design timing. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
