@@ -31,11 +31,12 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   detection, repair of up to two lanes at x16 and degrade to x8 or x4, width capped by either die, deskew
   lock, round trip by ping and echo, link-up handshake with the credit advertisement and the expected
   sequence, and the commit rule that keeps both dies' cold and warm decisions equal when a sideband message is
-  lost. Retrain on CRC, marker and replay thresholds, register and peer request, back-off and retry, cold after
-  repeated failure.
+  lost. Retrain on CRC, marker and replay thresholds, register and peer request and a peer whose lanes stop,
+  back-off and retry, cold after repeated failure.
 - Lanes: striping at x16, x8 and x4, per-lane scramblers, markers with a flit's notice, nak words, bit
   alignment 0 to 31, 8-word elastic deskew (96 UI), lane reversal, first-K-good lane map, marker error counts
-  per lane.
+  per lane. The receive lanes end at the peer's first all-zero word, so CRC and marker errors are counted only
+  on words the peer sent.
 - Flits: packing with the per-width message cap (4, 8, 15), both CRCs and the ack fields regenerated per
   send, control flits with exact launch stamps, idle flits, three receive flit buffers, CRC gate and one
   message per cycle extraction.
@@ -55,7 +56,8 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
 - AXI4-Stream in and out, and the coherence request, snoop and response ports, with the cold link-up rules
   (cut stream packets are ended with an abort beat and never merged).
 - APB registers for control, status, thresholds, weights, protocol enables, credits (held pending until a
-  cold link-up), error counters, interrupts, time snapshot and the sideband mailbox.
+  cold link-up), the sender's credit mirror of the peer's stores, error counters, interrupts, time snapshot and
+  the sideband mailbox.
 - Time: a 64-bit counter on `time_o`, synchronized after every link-up and on request by a sync control flit
   from the time master, with the slave stepping by the launch stamp plus the measured one-way delay minus its
   own arrival stamp, an acknowledge and a retry.
@@ -80,6 +82,7 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make tb-build` | the top-level testbench alone |
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
+| `make drain-check` | a launch one flit time late planted in a copy, which must fail `det_min_x16` on the drain assertion (outside CI) |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
 | `make ci` | lint, elab, test and mutants-ci in one run, each test and fault a target of its own, longest first |
@@ -187,10 +190,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Deterministic mode is refused on long wires | The trained minimum is D + r + 20, 26 and 38 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible only up to about a 34-cycle wire at x16, 28 at x8 and 16 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
 | Coverage and formal targets are not built | Once every unit runs at the top level the requirements add a coverage target (90% of lines and branches, every exclusion with a reason, and the test plan's cover points) and a formal target (SymbiYosys proofs of ordering, nothing lost or duplicated and progress, each property also as SVA). Neither exists. The only formal runs are the equivalence proofs of three planted faults. |
 | Layout has not been run and the synthesized netlist has not been simulated | There is no `make pnr` yet (placement and routing at both corners with port delays), and no top-level test or reset-from-X run of the netlist. |
-| After the flit states end the receive lanes stay in flit mode for 64 cycles | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped can then be counted as CRC and marker errors at every retrain and peer reset. This was seen in the lane testbench. No top-level test checks the error counters after a retrain. |
-| The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
+| A payload word equal to the scrambler output on every active lane ends the receive lanes early | The receive lanes take the first cycle after lock with zero on every active lane, before descrambling, as the end of the peer's words, so error counts stop at the peer's last word. A payload that matches the scrambler output on all active lanes in one word cycle (64 bytes at x16, 16 at x4) looks the same. The lanes then drop their lock and the flit, and the die retrains warm, so replay resends the flit and nothing is lost. The resent flit meets a scrambler position set by the timing after the link-up, not by the payload. Found by reasoning, not by a test. |
 | An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
-| The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
-| Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
+| Synthesis is before placement and misses the fixes of the last two releases | The last complete `make synth` run (+391.2 ps at WC) is of the whole design before the lane receive offset, the acceptance closures after a retrain, the pattern-test window, the receive lanes' flit-mode drain, the early reads of resent flits (1,024 more flops), the register-write acceptance logic and the new default data cap. A run of this release stopped after 72 minutes in the flow's memory report step, which failed to parse the JSON file it reads, and there was no time to repeat it. The drain adds a decode of `ag_train`'s mode output before its register in `ag_lane`, and the acceptance logic a compare of the APB write data against the trained minimum, neither timed yet. The same holds for the zero test of the end of the peer's words in `ag_lane_destripe` (16 compares of 32 bits ahead of the control stage's data flag) and the transmit mode decode in `ag_lane`. Synthesis times with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. In the last `make synth` run it was not among the ten worst paths between registers, so its slack at WC before placement is above +1,604 ps. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
