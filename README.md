@@ -31,11 +31,12 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   detection, repair of up to two lanes at x16 and degrade to x8 or x4, width capped by either die, deskew
   lock, round trip by ping and echo, link-up handshake with the credit advertisement and the expected
   sequence, and the commit rule that keeps both dies' cold and warm decisions equal when a sideband message is
-  lost. Retrain on CRC, marker and replay thresholds, register and peer request, back-off and retry, cold after
-  repeated failure.
+  lost. Retrain on CRC, marker and replay thresholds, register and peer request and a peer whose lanes stop,
+  back-off and retry, cold after repeated failure.
 - Lanes: striping at x16, x8 and x4, per-lane scramblers, markers with a flit's notice, nak words, bit
   alignment 0 to 31, 8-word elastic deskew (96 UI), lane reversal, first-K-good lane map, marker error counts
-  per lane.
+  per lane. The receive lanes end at the peer's first all-zero word, so CRC and marker errors are counted only
+  on words the peer sent.
 - Flits: packing with the per-width message cap (4, 8, 15), both CRCs and the ack fields regenerated per
   send, control flits with exact launch stamps, idle flits, three receive flit buffers, CRC gate and one
   message per cycle extraction.
@@ -55,7 +56,8 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
 - AXI4-Stream in and out, and the coherence request, snoop and response ports, with the cold link-up rules
   (cut stream packets are ended with an abort beat and never merged).
 - APB registers for control, status, thresholds, weights, protocol enables, credits (held pending until a
-  cold link-up), error counters, interrupts, time snapshot and the sideband mailbox.
+  cold link-up), the sender's credit mirror of the peer's stores, error counters, interrupts, time snapshot and
+  the sideband mailbox.
 - Time: a 64-bit counter on `time_o`, synchronized after every link-up and on request by a sync control flit
   from the time master, with the slave stepping by the launch stamp plus the measured one-way delay minus its
   own arrival stamp, an acknowledge and a retry.
@@ -82,6 +84,7 @@ runs under one make job server of `JOBS` slots, all processors unless given, so 
 | `make mutants-ci` | the planted faults of every unit whose rows are all killed or waived |
 | `make mutants` | every planted fault in `dv/mutants/table.tsv` |
 | `make formal` | every SymbiYosys proof in `dv/formal`, each in its own job slot, fails unless every one passes |
+| `make drain-check` | a launch one flit time late planted in a copy, which must fail `det_min_x16` on the drain assertion (outside CI) |
 | `make model` | the Murphi replay models (outside CI, needs rumur) |
 | `make synth` | synthesis of `ag_top` on ASAP7 at 320 MHz, cells and area per module, and timing before placement (outside CI, needs OpenROAD-flow-scripts in `FLOW_HOME`) |
 | `make netlist-x` | the netlist of the last `make synth` reset from X in Icarus, every control output checked for X and Z after the release (outside CI) |
@@ -243,4 +246,5 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | Synthesis is timed before placement | `make synth` times the current design with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
 | The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. It is the worst path of the design in `make synth`, +308.8 ps at WC before placement through 59 cell levels, from the packer's closed-flit flag through `pick_ready` into the owed credits of `ag_credit_rx` (1,339 ps in `ag_flit`, 1,443 ps in `ag_arb`). Layout will add wire delay to it. |
 | `ag_rxbuf` is larger than its job | Found by reading the per-module figures of `make synth` and the RTL, not changed yet. `ag_rxbuf` keeps its two free lists and two next-pointer arrays (256 by 8 bits each) in flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share one register-file macro, at the cost of a read cycle in the list walk. `ag_flit_pack` (56,631 cells for 3,930 flops in the same run) now chooses each slot's new contents once for both flit images, and `make synth` has not been rerun since. |
+| A payload word equal to the scrambler output on every active lane ends the receive lanes early | The receive lanes take the first cycle after lock with zero on every active lane, before descrambling, as the end of the peer's words, so error counts stop at the peer's last word. A payload that matches the scrambler output on all active lanes in one word cycle (64 bytes at x16, 16 at x4) looks the same. The lanes then drop their lock and the flit, and the die retrains warm, so replay resends the flit and nothing is lost. The resent flit meets a scrambler position set by the timing after the link-up, not by the payload. Found by reasoning, not by a test. |
 | `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
