@@ -102,9 +102,7 @@ TB_TESTS += reset_a:6101 reset_b:6209
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
-TB_KNOWN_FAIL := counts_clean:701 counts_crc:702 regs_mirror:173 replay_credit:323 reset_b:6209
-TB_KNOWN_FAIL += det_min_x16:411 det_min_x8:412 det_min_x4:413
-TB_KNOWN_FAIL += det_send_x16:501 det_send_x8:502 det_send_x4:503 det_send_share1:504
+TB_KNOWN_FAIL :=
 
 # Every generated C++ file is compiled on its own, so that a planted-fault copy takes from the compiler cache
 # every file its fault leaves unchanged. Grouping the files saves little once the cache is warm.

@@ -279,7 +279,7 @@ task automatic test_counts_crc();
       join_none
     end
     link_event(kind, retrains);
-    repeat (3000) @(posedge clk);
+    repeat (5000) @(posedge clk);
     lane_errors(0);
     repeat (300) @(posedge clk);
     check_crc_counts(event_text(kind), first_serial, least);
