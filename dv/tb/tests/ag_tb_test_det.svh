@@ -388,7 +388,7 @@ task automatic test_det_min(input width_e width, input int wire_cycles = 2, inpu
   det_trained_min_check(DieA, width);
   det_trained_min_check(DieB, width);
   det_program(DieA, 1'b1, 1'b1, allowed);
-  if (tm_target != 0 && det_tm[DieA] > tm_target)
+  if (tm_target != 0 && det_tm[DieA] > longint'(tm_target))
     tb_error($sformatf("x%0d: TRAINED_MIN %0d on a %0d-cycle wire with skews up to %0d UI, target %0d",
                        width_lanes(width), det_tm[DieA], wire_cycles, skew_max, tm_target));
   if (!allowed) tb_error($sformatf("x%0d: TRAINED_MIN %0d above 64 on the shortest wire", width_lanes(width),
