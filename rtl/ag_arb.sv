@@ -177,25 +177,33 @@ module ag_arb
   assign data_take_all    = data_credit_take | (class_vec_t'(bank_fill) << CLS_STREAM);
 
   ag_credit_tx u_head_credit (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .load_i    (cold_start_i),
-      .adv_i     (peer_adv_i.head),
-      .return_i  (head_return),
-      .take_i    (head_take_all),
-      .eligible_o(head_ok),
-      .mirror_o  (mirror_o.head)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (cold_start_i),
+      .reserved_i (peer_adv_i.head.reserved),
+      .cap_i      (peer_adv_i.head.cap),
+      .pool_i     (peer_adv_i.head.pool),
+      .return_i   (head_return),
+      .take_i     (head_take_all),
+      .eligible_o (head_ok),
+      .free_o     (mirror_o.head.free),
+      .shared_o   (mirror_o.head.shared),
+      .pool_free_o(mirror_o.head.pool)
   );
 
   ag_credit_tx u_data_credit (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .load_i    (cold_start_i),
-      .adv_i     (peer_adv_i.data),
-      .return_i  (data_return),
-      .take_i    (data_take_all),
-      .eligible_o(data_ok),
-      .mirror_o  (mirror_o.data)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (cold_start_i),
+      .reserved_i (peer_adv_i.data.reserved),
+      .cap_i      (peer_adv_i.data.cap),
+      .pool_i     (peer_adv_i.data.pool),
+      .return_i   (data_return),
+      .take_i     (data_take_all),
+      .eligible_o (data_ok),
+      .free_o     (mirror_o.data.free),
+      .shared_o   (mirror_o.data.shared),
+      .pool_free_o(mirror_o.data.pool)
   );
 
   // CANDIDATES
@@ -217,14 +225,15 @@ module ag_arb
 
   // OWED CREDITS
   // verilator lint_off UNUSEDSIGNAL
-  link_credit_msg_t stage_link;  // counts only
+  link_credit_msg_t                                   stage_link;  // counts only
   // verilator lint_on UNUSEDSIGNAL
-  logic             link_multi;
-  logic             link_urgent;
-  link_credit_msg_t link_msg;
-  logic             link_pick;
-  class_vec_t       rx_freed_head;
-  class_vec_t       rx_freed_data;
+  logic                                               link_multi;
+  logic                                               link_urgent;
+  link_credit_msg_t                                   link_msg;
+  logic             [NumCreditCodes-1:0][CreditW-1:0] link_count;
+  logic                                               link_pick;
+  class_vec_t                                         rx_freed_head;
+  class_vec_t                                         rx_freed_data;
 
   assign stage_link = link_credit_msg_t'(stage_msg_q);
 
@@ -232,7 +241,10 @@ module ag_arb
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (cold_start_i),
-      .local_adv_i      (local_adv_i),
+      .head_reserved_i  (local_adv_i.head.reserved),
+      .head_cap_i       (local_adv_i.head.cap),
+      .data_reserved_i  (local_adv_i.data.reserved),
+      .data_cap_i       (local_adv_i.data.cap),
       .freed_head_i     (rx_freed_head),
       .freed_data_i     (rx_freed_data),
       .hdr_valid_o      (hdr_credit_valid_o),
@@ -241,11 +253,19 @@ module ag_arb
       .hdr_take_i       (hdr_credit_take_i),
       .link_multi_o     (link_multi),
       .link_urgent_o    (link_urgent),
-      .link_msg_o       (link_msg),
+      .link_count_o     (link_count),
       .link_take_i      (link_pick),
       .link_back_i      (stage_drop),
       .link_back_count_i(stage_link.count)
   );
+
+  always_comb begin
+    link_msg          = '0;
+    link_msg.head.cls = ClassW'(CLS_LINK);
+    link_msg.head.len = 3'd1;
+    link_msg.op       = LINK_CREDIT;
+    link_msg.count    = link_count;
+  end
 
   // LINK CREDIT MESSAGE
   // It fills a flit tail that no waiting message fits, or goes early when one class owes half of its

@@ -1,41 +1,56 @@
 // Credits owed to the far die, returned in flit headers and in link credit messages.
 module ag_credit_rx
   import ag_pkg::*;
-(
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         flush_i,       // cold start, nothing owed
+#(
+    parameter int unsigned Classes        = NumClasses,
+    parameter int unsigned Codes          = NumCreditCodes,
+    parameter int unsigned FirstDataCode  = DataCodeBase,
+    parameter int unsigned FirstDataClass = DataCodeClass,   // class of FirstDataCode
+    parameter int unsigned CountW         = CreditCountW,
+    parameter int unsigned MsgCountW      = CreditW,         // count field of a return
+    parameter int unsigned Depth          = RxBufDepth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i, // cold start, nothing owed
+
+    // LOCAL ADVERTISEMENT
     // verilator lint_off UNUSEDSIGNAL
-    input credit_adv_t                  local_adv_i,   // pool sizes not needed
-    input logic        [NumClasses-1:0] freed_head_i,  // a head entry of the class was read
-    input logic        [NumClasses-1:0] freed_data_i,  // only the coherence classes are counted
+    input logic [Classes-1:0][CountW-1:0] head_reserved_i,
+    input logic [Classes-1:0][CountW-1:0] head_cap_i,
+    input logic [Classes-1:0][CountW-1:0] data_reserved_i,
+    input logic [Classes-1:0][CountW-1:0] data_cap_i,
+
+    // FREED ENTRIES
+    input logic [Classes-1:0] freed_head_i,  // a head entry of the class was read
+    input logic [Classes-1:0] freed_data_i,  // only the classes with a data code are counted
     // verilator lint_on UNUSEDSIGNAL
 
     // HEADER RETURN
-    output logic                       hdr_valid_o,
-    output credit_code_t               hdr_code_o,
-    output logic         [CreditW-1:0] hdr_count_o,
-    input  logic                       hdr_take_i,
+    output logic                         hdr_valid_o,
+    output credit_code_t                 hdr_code_o,
+    output logic         [MsgCountW-1:0] hdr_count_o,
+    input  logic                         hdr_take_i,
 
     // LINK CREDIT MESSAGE
-    output logic             link_multi_o,   // two or more counters owed
-    output logic             link_urgent_o,  // a counter owes half its advertisement
-    output link_credit_msg_t link_msg_o,
-    input  logic             link_take_i,
+    output logic                            link_multi_o,   // two or more counters owed
+    output logic                            link_urgent_o,  // a counter owes half its advertisement
+    output logic [Codes-1:0][MsgCountW-1:0] link_count_o,
+    input  logic                            link_take_i,
 
     // DROPPED LINK MESSAGE
-    input logic                                   link_back_i,
-    input logic [NumCreditCodes-1:0][CreditW-1:0] link_back_count_i
+    input logic                            link_back_i,
+    input logic [Codes-1:0][MsgCountW-1:0] link_back_count_i
 );
 
   `include "ag_assert.svh"
 
-  localparam int unsigned OwedW = CreditCountW;
-  localparam int unsigned TreeSize = 16;
+  localparam int unsigned OwedW = CountW;
+  localparam int unsigned TreeSize = 2 ** $clog2(Codes);
 
   typedef logic [OwedW-1:0] owed_t;
-  typedef logic [CreditW-1:0] credit_t;
-  typedef logic [NumCreditCodes-1:0] code_vec_t;
+  typedef logic [MsgCountW-1:0] credit_t;
+  typedef logic [Codes-1:0] code_vec_t;
 
   typedef struct packed {
     owed_t             count;
@@ -45,30 +60,30 @@ module ag_credit_rx
   localparam owed_t OwedMax = '1;
   localparam credit_t CountMax = '1;
 
-  owed_t     [NumCreditCodes-1:0] owed_q;
-  owed_t     [NumCreditCodes-1:0] owed_d;
-  owed_t     [NumCreditCodes-1:0] half_q;  // urgency threshold per counter
+  owed_t     [ Codes-1:0] owed_q;
+  owed_t     [ Codes-1:0] owed_d;
+  owed_t     [ Codes-1:0] half_q;  // urgency threshold per counter
 
-  logic                           hdr_valid_q;
-  logic      [        ClassW-1:0] hdr_code_q;
-  credit_t                        hdr_count_q;
-  logic                           multi_q;
-  logic                           urgent_q;
+  logic                   hdr_valid_q;
+  logic      [ClassW-1:0] hdr_code_q;
+  credit_t                hdr_count_q;
+  logic                   multi_q;
+  logic                   urgent_q;
 
   // OWED COUNTS
   // The header amount is taken from a count at least as large, because the header registers are held
   // invalid for a cycle after every decrease. The one exception is a link take while a header return is
   // offered. The flit sender may already have committed a payload flit to that return, so the link message
   // leaves the offered amount owed and the offer stays valid.
-  owed_t     [NumCreditCodes-1:0] avail;
-  owed_t     [NumCreditCodes-1:0] owed_base;
-  owed_t     [NumCreditCodes-1:0] owed_back;
-  owed_t     [NumCreditCodes-1:0] kept;
-  credit_t   [NumCreditCodes-1:0] link_count;
-  code_vec_t                      freed;
-  logic                           hdr_taken;
-  logic                           hdr_hold;
-  logic                           decrease;
+  owed_t     [ Codes-1:0] avail;
+  owed_t     [ Codes-1:0] owed_base;
+  owed_t     [ Codes-1:0] owed_back;
+  owed_t     [ Codes-1:0] kept;
+  credit_t   [ Codes-1:0] link_count;
+  code_vec_t              freed;
+  logic                   hdr_taken;
+  logic                   hdr_hold;
+  logic                   decrease;
 
   // A take while the header return is invalid carries nothing, so it changes nothing.
   assign hdr_taken = hdr_take_i && hdr_valid_q;
@@ -78,13 +93,13 @@ module ag_credit_rx
   // CODES
   // Data credits of classes 1, 3 and 5 travel with their head credits, so only three data counters exist.
   always_comb begin
-    for (int unsigned k = 0; k < NumCreditCodes; k++) begin
-      freed[k] = (k < DataCodeBase) ? freed_head_i[k] : freed_data_i[k-DataCodeBase+DataCodeClass];
+    for (int unsigned k = 0; k < Codes; k++) begin
+      freed[k] = (k < FirstDataCode) ? freed_head_i[k] : freed_data_i[k-FirstDataCode+FirstDataClass];
     end
   end
 
   always_comb begin
-    for (int unsigned c = 0; c < NumCreditCodes; c++) begin
+    for (int unsigned c = 0; c < Codes; c++) begin
       avail[c] = owed_q[c];
       if (hdr_taken && 32'(hdr_code_q) == c) begin
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
@@ -113,7 +128,7 @@ module ag_credit_rx
 
     for (int unsigned i = 0; i < TreeSize; i++) begin
       level[i].cls   = ClassW'(i);
-      level[i].count = (i < NumCreditCodes) ? owed_q[i] : '0;
+      level[i].count = (i < Codes) ? owed_q[i] : '0;
     end
     for (int unsigned step = 1; step < TreeSize; step = step * 2) begin
       for (int unsigned i = 0; i + step < TreeSize; i = i + 2 * step) begin
@@ -130,23 +145,23 @@ module ag_credit_rx
   code_vec_t owed_high;
 
   always_comb begin
-    for (int unsigned c = 0; c < NumCreditCodes; c++) begin
+    for (int unsigned c = 0; c < Codes; c++) begin
       owed_any[c]  = owed_q[c] != '0;
       owed_high[c] = owed_any[c] && owed_q[c] >= half_q[c];
     end
   end
 
   // URGENCY THRESHOLDS
-  owed_t [NumCreditCodes-1:0] half_d;
+  owed_t [Codes-1:0] half_d;
 
   always_comb begin
-    for (int unsigned k = 0; k < NumCreditCodes; k++) begin
-      if (k < DataCodeBase) begin
-        half_d[k] = owed_t'(((CreditCountW + 1)'(local_adv_i.head.reserved[k])
-                             + (CreditCountW + 1)'(local_adv_i.head.cap[k])) >> 1);
+    for (int unsigned k = 0; k < Codes; k++) begin
+      if (k < FirstDataCode) begin
+        half_d[k] = owed_t'(((CountW + 1)'(head_reserved_i[k])
+                             + (CountW + 1)'(head_cap_i[k])) >> 1);
       end else begin
-        half_d[k] = owed_t'(((CreditCountW + 1)'(local_adv_i.data.reserved[k-DataCodeBase+DataCodeClass])
-                             + (CreditCountW + 1)'(local_adv_i.data.cap[k-DataCodeBase+DataCodeClass])) >> 1);
+        half_d[k] = owed_t'(((CountW + 1)'(data_reserved_i[k-FirstDataCode+FirstDataClass])
+                             + (CountW + 1)'(data_cap_i[k-FirstDataCode+FirstDataClass])) >> 1);
       end
     end
   end
@@ -184,14 +199,7 @@ module ag_credit_rx
   end
 
   // OUTPUTS
-  always_comb begin
-    link_msg_o          = '0;
-    link_msg_o.head.cls = ClassW'(CLS_LINK);
-    link_msg_o.head.len = 3'd1;
-    link_msg_o.op       = LINK_CREDIT;
-    link_msg_o.count    = link_count;
-  end
-
+  assign link_count_o  = link_count;
   assign hdr_valid_o   = hdr_valid_q;
   assign hdr_code_o    = hdr_code_q;
   assign hdr_count_o   = hdr_count_q;
@@ -206,7 +214,7 @@ module ag_credit_rx
   always_comb begin
     hdr_owed  = '0;
     hdr_freed = 1'b0;
-    for (int unsigned c = 0; c < NumCreditCodes; c++) begin
+    for (int unsigned c = 0; c < Codes; c++) begin
       if (32'(hdr_code_q) == c) begin
         hdr_owed  = owed_q[c];
         hdr_freed = freed[c];
@@ -215,7 +223,7 @@ module ag_credit_rx
   end
 
   `AG_ASSERT(HdrWithinOwed, hdr_valid_o |-> hdr_owed >= owed_t'(hdr_count_q))
-  `AG_ASSERT(HdrCodeInRange, hdr_valid_o |-> 32'(hdr_code_q) < NumCreditCodes)
+  `AG_ASSERT(HdrCodeInRange, hdr_valid_o |-> 32'(hdr_code_q) < Codes)
   `AG_ASSERT(HdrCountNonZero, hdr_valid_o |-> hdr_count_q != '0)
   `AG_ASSERT(FreedOneHot, $onehot0(freed_head_i))
   `AG_ASSERT(FreedDataWithHead, (freed_data_i & ~freed_head_i) == '0)
@@ -225,9 +233,9 @@ module ag_credit_rx
   `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
 
-  for (genvar c = 0; c < NumCreditCodes; c++) begin : g_code_checks
+  for (genvar c = 0; c < Codes; c++) begin : g_code_checks
     `AG_ASSERT(OwedNoSaturate, freed[c] |-> owed_back[c] != OwedMax)
-    `AG_ASSERT(OwedWithinStore, owed_q[c] <= owed_t'(RxBufDepth))
+    `AG_ASSERT(OwedWithinStore, owed_q[c] <= owed_t'(Depth))
   end
 
   `AG_COVER(HdrAndLinkSameCycle, hdr_taken && link_take_i)
