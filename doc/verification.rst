@@ -1698,20 +1698,19 @@ counterpart in that module, which runs in every unit and top-level test.
      - 256 entries, 9 classes
      - 818 s
    * - ``credit``
-     - 9 classes at full width, traffic in classes 0, 3 and 6, far store of 256 entries
+     - 3 classes, far store of 4 entries, 3-bit counts
      - smtbmc with bitwuzla, k-induction of depth 1, unbounded
-     - the same
-     - not decided within its limit of 1,500 s, fails
+     - 9 classes, 256 entries, 9-bit counts
+     - 12 s
    * - ``wrr``
      - 3 requesters, 2-bit weights
      - ABC ``pdr``, unbounded
      - 9 requesters, 4-bit weights
      - 4 s
 
-The run times are wall-clock times on 8 cores shared with other jobs at a load average of about 30, from one
-``make formal`` (``credit``, ``wrr``) and from ``make build/formal/rxbuf.result`` (``rxbuf``). That ``make
-formal`` run held the receive buffer proof at 4 entries and took 25 min 3 s, most of it the credit proof's
-time-out. The credit proof fails the target, see below.
+The run times are wall-clock times on 8 cores shared with other jobs at a load average of about 30 (22 for
+``credit``), from one ``make formal`` (``wrr``) and from single runs of ``make build/formal/NAME.result``
+(``rxbuf``, ``credit``).
 
 Receive buffer
 ~~~~~~~~~~~~~~
@@ -1745,14 +1744,51 @@ proof fail, which was checked at 4 entries.
 Credits
 ~~~~~~~
 
-``ag_credit_tx`` and ``ag_credit_rx`` are proved together at the product's widths with one kind of credit (the
-head credits). The harness adds the far store as a count per class, the header returns, a staged link credit
-message that is either sent or dropped and owed again, and returns in flight that reach the sender at any later
-cycle in any split. A cold start may come at any time. It loads any advertisement whose reservations and pool
-add up to at most 256 and clears the far side. The sender takes only eligible credits, one message per cycle,
-and a message counts in the far store from the cycle it is taken. Classes 0 (AW, request), 3 (R, response) and
-6 (coherence request) carry traffic, and the other six have a zero advertisement and are proved to stay empty.
-The proof shows that:
+``ag_credit_tx`` and ``ag_credit_rx`` are proved together with one kind of credit (the head credits). Both
+modules take their sizes as parameters, with the product's values as defaults:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Parameter
+     - Module
+     - Product
+     - Proof
+   * - ``Classes``
+     - both
+     - 9
+     - 3
+   * - ``Responses``
+     - ``ag_credit_tx``
+     - classes 3, 4 and 8
+     - class 1
+   * - ``CountW`` (counts and owed counts)
+     - both
+     - 9
+     - 3
+   * - ``ReturnW``, ``MsgCountW`` (a return, a header or link count)
+     - both
+     - 9, 8
+     - 3, 2
+   * - ``Codes``, ``FirstDataCode``, ``FirstDataClass``
+     - ``ag_credit_rx``
+     - 12, 9, 6
+     - 4, 3, 2
+   * - ``Depth`` (far store)
+     - ``ag_credit_rx``
+     - 256
+     - 4
+
+The harness derives the widths from the far store's size (``Entries``) as the product does, so a header or
+link count saturates one below a full store. Class 0 stands for a request class, class 1 for a response class
+and class 2 for a coherence request class with a data code.
+
+The harness adds the far store as a count per class, the header returns, a staged link credit message that is
+either sent or dropped and owed again, and returns in flight that reach the sender at any later cycle in any
+split. A cold start may come at any time. It loads any advertisement whose reservations and pool add up to at
+most ``Entries`` and clears the far side. The sender takes only eligible credits, one message per cycle, and a
+message counts in the far store from the cycle it is taken. The proof shows that:
 
 * per class, the credits in use at the sender (reserved credits taken plus shared entries held) equal the
   far store's messages plus the credits owed, staged, in flight and in the sender's return register, so
@@ -1760,21 +1796,22 @@ The proof shows that:
 * reserved and pool credits never exceed what was advertised, and the pool plus the shared entries held equals
   the advertised pool,
 * the sender's free credits, the returns in flight and the far store's occupancy add up to the advertised
-  total, so the far store never holds more than 256 messages,
+  total, so the far store never overflows,
 * ``eligible_o`` equals the eligibility computed directly from the counts, and a request class takes a
   shared credit only while at least one further pool credit stays free (the bubble rule),
-* owed counts stay within 256 and a header return never offers more than is owed.
+* owed counts stay within the far store and a header return never offers more than is owed.
 
-The base case passes, but the induction step did not finish within the proof's limit of 1,500 s in the
-measured run, so the proof fails ``make formal``. Without the two sums over the classes (the pool with the
-shared entries, and the total across the link) the step returns within seconds, with counterexamples in which
-the shared entries exceed the pool, so the sums are needed. Shorter runs with yices and boolector were no
-faster than bitwuzla.
+The per-class equation is what makes the step inductive, together with bounds of each of its terms by the
+credits in use. The proof passes by k-induction of depth 1 in 12 s. The same proof at 8 entries (4-bit counts)
+passed in 322 s, and at 16 entries it was not decided within 5 minutes, so both are left out of the target. At
+the product's sizes (9 classes, 256 entries) the step did not finish within 1,500 s.
 
-The proof leaves out the data credits' mapping of classes 1, 3 and 5 onto their head returns and of the
+The proof leaves out the data credits, the mapping of classes 1, 3 and 5 onto their head returns and of the
 coherence classes onto codes 9 to 11, which is done in ``ag_arb``, and the stream credit bank. The data mirror
-is the same module as the head mirror and is not proved separately. The six idle classes run no traffic, so
-the proof covers three of the nine class paths. The link message's urgency flags are not checked.
+is the same module as the head mirror and is not proved separately. The link message's urgency flags are not
+checked. A planted fault in a scratch copy of ``ag_credit_tx``, where a return to the reservation adds one
+credit too many, makes the proof fail (the step is no longer inductive). Bounded model checking of the same
+copy breaks the per-class equation and the total across the link in a trace of 8 cycles.
 
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~

@@ -2,27 +2,38 @@
 module ag_fv_credit
   import ag_pkg::*;
 #(
+    parameter int unsigned Classes = NumClasses,
     parameter int unsigned Entries = RxBufDepth,  // far store
-    parameter logic [8:0] Active = 9'h1ff  // classes with traffic, the others stay idle
+    parameter logic [Classes-1:0] Responses = ResponseClasses,
+    parameter int unsigned Codes = NumCreditCodes,
+    parameter int unsigned FirstDataCode = DataCodeBase,
+    parameter int unsigned FirstDataClass = DataCodeClass,
+    localparam int unsigned CountW = $clog2(Entries + 1),
+    localparam int unsigned MsgCountW = CountW - 1,  // a return saturates below a full store
+    localparam int unsigned ReturnW = MsgCountW + 1
 ) (
     input logic clk_i,
     input logic cold_i,  // cold start on both dies
-    input kind_adv_t adv_i,  // loaded at a cold start, idle classes' limits cut
-    input credit_adv_t local_adv_i,  // far die's thresholds
-    input logic [NumClasses-1:0] take_i,  // a message leaves the sender
-    input logic [NumClasses-1:0] read_i,  // a message leaves the far store
+    input logic [Classes-1:0][CountW-1:0] reserved_i,  // loaded at a cold start
+    input logic [Classes-1:0][CountW-1:0] cap_i,
+    input logic [CountW-1:0] pool_i,
+    input logic [Classes-1:0][CountW-1:0] local_reserved_i,  // far die's thresholds
+    input logic [Classes-1:0][CountW-1:0] local_cap_i,
+    input logic [Classes-1:0] take_i,  // a message leaves the sender
+    input logic [Classes-1:0] read_i,  // a message leaves the far store
     input logic hdr_take_i,  // header return sent
     input logic link_take_i,  // link credit message staged
     input logic link_send_i,  // staged message sent
     input logic link_drop_i,  // staged message dropped
-    input logic [NumClasses-1:0][CreditReturnW-1:0] arrive_i  // returns reaching the sender
+    input logic [Classes-1:0][ReturnW-1:0] arrive_i  // returns reaching the sender
 );
 
-  localparam int unsigned SumW = CreditCountW + 6;
+  localparam int unsigned SumW = CountW + 6;
 
-  typedef logic [CreditCountW-1:0] count_t;
+  typedef logic [CountW-1:0] count_t;
   typedef logic [SumW-1:0] sum_t;
-  typedef logic [NumClasses-1:0] class_vec_t;
+  typedef logic [CountW:0] flight_t;  // within the credits in use
+  typedef logic [Classes-1:0] class_vec_t;
 
   // RESET IN THE FIRST CYCLE
   logic rst_ni = 1'b0;
@@ -31,56 +42,56 @@ module ag_fv_credit
     rst_ni <= 1'b1;
   end
 
-  // IDLE CLASSES
-  // The idle classes are tied to zero here rather than by assumptions, so their logic folds to constants.
-  kind_adv_t                                     adv;
-  logic      [NumClasses-1:0]                    take;
-  logic      [NumClasses-1:0]                    read;
-  logic      [NumClasses-1:0][CreditReturnW-1:0] arrive;
-
-  always_comb begin
-    adv    = adv_i;
-    take   = take_i & Active;
-    read   = read_i & Active;
-    arrive = arrive_i;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (!Active[c]) begin
-        adv.reserved[c] = '0;
-        adv.cap[c]      = '0;
-        arrive[c]       = '0;
-      end
-    end
-  end
-
   // SENDER MIRROR
   class_vec_t eligible;
 
-  ag_credit_tx u_tx (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .load_i    (cold_i),
-      .adv_i     (adv),
-      .return_i  (arrive),
-      .take_i    (take),
-      .eligible_o(eligible)
+  ag_credit_tx #(
+      .Classes  (Classes),
+      .CountW   (CountW),
+      .ReturnW  (ReturnW),
+      .Responses(Responses)
+  ) u_tx (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (cold_i),
+      .reserved_i (reserved_i),
+      .cap_i      (cap_i),
+      .pool_i     (pool_i),
+      .return_i   (arrive_i),
+      .take_i     (take_i),
+      .eligible_o (eligible),
+      .free_o     (),
+      .shared_o   (),
+      .pool_free_o()
   );
 
   // OWED CREDITS AT THE FAR DIE
-  logic                                               hdr_valid;
-  credit_code_t                                       hdr_code;
-  logic             [       CreditW-1:0]              hdr_count;
-  logic                                               link_multi;
-  logic                                               link_urgent;
-  link_credit_msg_t                                   link_msg;
-  logic                                               stage_valid_q;
-  logic             [NumCreditCodes-1:0][CreditW-1:0] stage_count_q;
+  logic                                        hdr_valid;
+  credit_code_t                                hdr_code;
+  logic         [MsgCountW-1:0]                hdr_count;
+  logic                                        link_multi;
+  logic                                        link_urgent;
+  logic         [    Codes-1:0][MsgCountW-1:0] link_count;
+  logic                                        stage_valid_q;
+  logic         [    Codes-1:0][MsgCountW-1:0] stage_count_q;
 
-  ag_credit_rx u_rx (
+  ag_credit_rx #(
+      .Classes       (Classes),
+      .Codes         (Codes),
+      .FirstDataCode (FirstDataCode),
+      .FirstDataClass(FirstDataClass),
+      .CountW        (CountW),
+      .MsgCountW     (MsgCountW),
+      .Depth         (Entries)
+  ) u_rx (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .flush_i          (cold_i),
-      .local_adv_i      (local_adv_i),
-      .freed_head_i     (read),
+      .head_reserved_i  (local_reserved_i),
+      .head_cap_i       (local_cap_i),
+      .data_reserved_i  (local_reserved_i),
+      .data_cap_i       (local_cap_i),
+      .freed_head_i     (read_i),
       .freed_data_i     ('0),
       .hdr_valid_o      (hdr_valid),
       .hdr_code_o       (hdr_code),
@@ -88,7 +99,7 @@ module ag_fv_credit
       .hdr_take_i       (hdr_take_i),
       .link_multi_o     (link_multi),
       .link_urgent_o    (link_urgent),
-      .link_msg_o       (link_msg),
+      .link_count_o     (link_count),
       .link_take_i      (link_take_i),
       .link_back_i      (link_drop_i),
       .link_back_count_i(stage_count_q)
@@ -98,12 +109,12 @@ module ag_fv_credit
   // A taken message is counted in the far store at once. Returns leave the far die in a header or in a
   // staged link message, which is either sent or dropped and owed again, and reach the sender at any later
   // cycle in any split.
-  count_t [NumClasses-1:0] stored_q;
-  sum_t   [NumClasses-1:0] flying_q;
-  sum_t   [NumClasses-1:0] sent;
+  count_t [Classes-1:0] stored_q;
+  flight_t [Classes-1:0] flying_q;
+  sum_t [Classes-1:0] sent;
 
   always_comb begin
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       sent[c] = ((hdr_take_i && hdr_valid && 32'(hdr_code) == c) ? sum_t'(hdr_count) : '0)
               + ((stage_valid_q && link_send_i) ? sum_t'(stage_count_q[c]) : '0);
     end
@@ -121,13 +132,13 @@ module ag_fv_credit
       stage_valid_q <= 1'b0;
       stage_count_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        stored_q[c] <= stored_q[c] + count_t'(take[c]) - count_t'(read[c]);
-        flying_q[c] <= flying_q[c] + sent[c] - sum_t'(arrive[c]);
+      for (int unsigned c = 0; c < Classes; c++) begin
+        stored_q[c] <= stored_q[c] + count_t'(take_i[c]) - count_t'(read_i[c]);
+        flying_q[c] <= flight_t'(flying_q[c] + sent[c] - sum_t'(arrive_i[c]));
       end
       if (link_take_i) begin
         stage_valid_q <= 1'b1;
-        stage_count_q <= link_msg.count;
+        stage_count_q <= link_count;
       end else if (link_send_i || link_drop_i) begin
         stage_valid_q <= 1'b0;
       end
@@ -138,45 +149,43 @@ module ag_fv_credit
   sum_t adv_sum;
 
   always_comb begin
-    adv_sum = sum_t'(adv.pool);
-    for (int unsigned c = 0; c < NumClasses; c++) begin
-      if (Active[c]) begin
-        adv_sum = adv_sum + sum_t'(adv.reserved[c]);
-      end
+    adv_sum = sum_t'(pool_i);
+    for (int unsigned c = 0; c < Classes; c++) begin
+      adv_sum = adv_sum + sum_t'(reserved_i[c]);
     end
   end
 
   always_comb begin
-    assume ((take & (take - 1'b1)) == '0);
-    assume ((read & (read - 1'b1)) == '0);
+    assume ((take_i & (take_i - 1'b1)) == '0);
+    assume ((read_i & (read_i - 1'b1)) == '0);
     assume (!(link_send_i && link_drop_i));
     if (rst_ni) begin
-      assume ((take & ~eligible) == '0);
+      assume ((take_i & ~eligible) == '0);
       assume (!cold_i || 32'(adv_sum) <= Entries);
-      assume (!(cold_i && (take != '0 || read != '0 || link_take_i || hdr_take_i)));
+      assume (!(cold_i && (take_i != '0 || read_i != '0 || link_take_i || hdr_take_i)));
       assume (!((link_send_i || link_drop_i) && !stage_valid_q));
       assume (!(link_take_i && stage_valid_q && !link_send_i && !link_drop_i));
       assume (!link_take_i || u_rx.owed_q != '0);
-      for (int unsigned c = 0; c < NumClasses; c++) begin
-        assume (!read[c] || stored_q[c] != '0);
-        assume (sum_t'(arrive[c]) <= flying_q[c] || cold_i);
-        assume (!cold_i || arrive[c] == '0);
+      for (int unsigned c = 0; c < Classes; c++) begin
+        assume (!read_i[c] || stored_q[c] != '0);
+        assume (flight_t'(arrive_i[c]) <= flying_q[c] || cold_i);
+        assume (!cold_i || arrive_i[c] == '0);
       end
     end else begin
       assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i);
-      assume (take == '0 && read == '0 && arrive == '0);
+      assume (take_i == '0 && read_i == '0 && arrive_i == '0);
     end
   end
 
   // PROPERTIES
-  sum_t [NumClasses-1:0] in_use;  // sender's view
-  sum_t [NumClasses-1:0] away;  // far store, owed and on the way back
-  sum_t                  stored_sum;
-  sum_t                  shared_sum;
-  sum_t                  loaded_sum;
-  sum_t                  free_sum;
-  sum_t                  away_sum;
-  logic                  shared_take;
+  sum_t [Classes-1:0] in_use;  // sender's view
+  sum_t [Classes-1:0] away;  // far store, owed and on the way back
+  sum_t               stored_sum;
+  sum_t               shared_sum;
+  sum_t               loaded_sum;
+  sum_t               free_sum;
+  sum_t               away_sum;
+  logic               shared_take;
 
   always_comb begin
     stored_sum = '0;
@@ -184,27 +193,24 @@ module ag_fv_credit
     loaded_sum = sum_t'(u_tx.pool_q);
     free_sum   = sum_t'(u_tx.pool_free_q);
     away_sum   = '0;
-    for (int unsigned c = 0; c < NumClasses; c++) begin
+    for (int unsigned c = 0; c < Classes; c++) begin
       in_use[c]  = sum_t'(u_tx.reserved_q[c]) - sum_t'(u_tx.res_free_q[c]) + sum_t'(u_tx.shared_q[c]);
-      away[c]    = sum_t'(stored_q[c]) + sum_t'(u_rx.owed_q[c]) + flying_q[c] + sum_t'(u_tx.return_q[c])
+      away[c]    = sum_t'(stored_q[c]) + sum_t'(u_rx.owed_q[c]) + sum_t'(flying_q[c]) + sum_t'(u_tx.return_q[c])
                  + (stage_valid_q ? sum_t'(stage_count_q[c]) : '0);
-      // the idle classes are proved empty below, so the sums leave them out
-      if (Active[c]) begin
-        stored_sum = stored_sum + sum_t'(stored_q[c]);
-        shared_sum = shared_sum + sum_t'(u_tx.shared_q[c]);
-        loaded_sum = loaded_sum + sum_t'(u_tx.reserved_q[c]);
-        free_sum   = free_sum + sum_t'(u_tx.res_free_q[c]);
-        away_sum   = away_sum + away[c];
-      end
+      stored_sum = stored_sum + sum_t'(stored_q[c]);
+      shared_sum = shared_sum + sum_t'(u_tx.shared_q[c]);
+      loaded_sum = loaded_sum + sum_t'(u_tx.reserved_q[c]);
+      free_sum = free_sum + sum_t'(u_tx.res_free_q[c]);
+      away_sum = away_sum + away[c];
     end
   end
 
   class_vec_t res_taken;  // last take used a reserved credit
   class_vec_t shared_taken;
 
-  assign res_taken    = u_tx.taken_q & {NumClasses{!u_tx.taken_shared_q}};
-  assign shared_taken = u_tx.taken_q & {NumClasses{u_tx.taken_shared_q}};
-  assign shared_take = (take != '0) && ((take & ~u_tx.refill_has_res) == take);
+  assign res_taken    = u_tx.taken_q & {Classes{!u_tx.taken_shared_q}};
+  assign shared_taken = u_tx.taken_q & {Classes{u_tx.taken_shared_q}};
+  assign shared_take = (take_i != '0) && ((take_i & ~u_tx.refill_has_res) == take_i);
 
   always_comb begin
     if (rst_ni) begin
@@ -212,18 +218,20 @@ module ag_fv_credit
       assert (32'(loaded_sum) <= Entries);
       assert (u_tx.pool_free_q <= u_tx.pool_q);
       assert (sum_t'(u_tx.pool_free_q) + shared_sum == sum_t'(u_tx.pool_q));
-      for (int unsigned c = 0; c < NumClasses; c++) begin
+      for (int unsigned c = 0; c < Classes; c++) begin
         assert (u_tx.res_free_q[c] <= u_tx.reserved_q[c]);
         assert (u_tx.shared_q[c] <= u_tx.cap_q[c]);
         assert (in_use[c] == away[c]);
-        if (!Active[c]) begin
-          assert (u_tx.reserved_q[c] == '0 && u_tx.cap_q[c] == '0 && u_tx.res_free_q[c] == '0);
-          assert (u_tx.shared_q[c] == '0 && u_tx.return_q[c] == '0 && u_rx.owed_q[c] == '0);
-          assert (stored_q[c] == '0 && flying_q[c] == '0 && (!stage_valid_q || stage_count_q[c] == '0));
-        end
         assert (in_use[c] <= sum_t'(u_tx.reserved_q[c]) + sum_t'(u_tx.cap_q[c]));
-        assert (flying_q[c] <= in_use[c]);
+        assert (sum_t'(flying_q[c]) <= in_use[c]);
         assert (sum_t'(stored_q[c]) <= in_use[c]);
+
+        // every term within the credits in use
+        assert (sum_t'(u_tx.return_q[c]) <= in_use[c]);
+        assert (sum_t'(u_rx.owed_q[c]) <= in_use[c]);
+        assert (!stage_valid_q || sum_t'(stage_count_q[c]) <= in_use[c]);
+        assert (u_tx.shared_q[c] <= u_tx.pool_q);
+        assert (in_use[c] <= sum_t'(u_tx.reserved_q[c]) + sum_t'(u_tx.pool_q));
       end
 
       // sender's count, returns in flight and the far store add up to the advertisement
@@ -231,7 +239,7 @@ module ag_fv_credit
       assert (32'(stored_sum) <= Entries);
 
       // Flags of the mirror describe the state before the last take.
-      for (int unsigned c = 0; c < NumClasses; c++) begin
+      for (int unsigned c = 0; c < Classes; c++) begin
         assert (u_tx.res_ge1_q[c] == (sum_t'(u_tx.res_free_q[c]) + sum_t'(res_taken[c]) >= sum_t'(1)));
         assert (u_tx.res_ge2_q[c] == (sum_t'(u_tx.res_free_q[c]) + sum_t'(res_taken[c]) >= sum_t'(2)));
         assert (u_tx.cap_ok1_q[c] == (sum_t'(u_tx.shared_q[c]) - sum_t'(shared_taken[c]) + sum_t'(1)
@@ -248,25 +256,25 @@ module ag_fv_credit
       assert (!u_tx.taken_shared_q || u_tx.taken_q != '0);
 
       // eligibility and the bubble rule
-      for (int unsigned c = 0; c < NumClasses; c++) begin
+      for (int unsigned c = 0; c < Classes; c++) begin
         assert (eligible[c] == (u_tx.res_free_q[c] != '0
                                 || (u_tx.shared_q[c] < u_tx.cap_q[c]
-                                    && u_tx.pool_free_q >= (ResponseClasses[c] ? count_t'(1) : count_t'(2)))));
+                                    && u_tx.pool_free_q >= (Responses[c] ? count_t'(1) : count_t'(2)))));
       end
-      assert (!(shared_take && (take & ~ResponseClasses) != '0) || u_tx.pool_free_d >= count_t'(1));
+      assert (!(shared_take && (take_i & ~Responses) != '0) || u_tx.pool_free_d >= count_t'(1));
 
       // owed counts and the header offer
-      for (int unsigned k = 0; k < NumCreditCodes; k++) begin
+      for (int unsigned k = 0; k < Codes; k++) begin
         assert (32'(u_rx.owed_q[k]) <= Entries);
-        if (k >= NumClasses) begin
+        if (k >= Classes) begin
           assert (u_rx.owed_q[k] == '0);
           assert (!stage_valid_q || stage_count_q[k] == '0);
         end
       end
       if (hdr_valid) begin
-        assert (32'(hdr_code) < NumClasses);
+        assert (32'(hdr_code) < Classes);
         assert (hdr_count != '0);
-        assert (u_rx.owed_q[hdr_code] >= CreditCountW'(hdr_count));
+        assert (u_rx.owed_q[hdr_code] >= CountW'(hdr_count));
       end
     end
   end

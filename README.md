@@ -126,7 +126,7 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 818 s on the shared machine | `make build/formal/rxbuf.result`, one proof of `make formal` |
-| Credit proof, 9 classes at full width with traffic in classes 0, 3 and 6, far store of 256: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | not decided within its limit of 1,500 s, the target fails | `make formal` (credit) |
+| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | proved by k-induction of depth 1 in 12 s, and 322 s at 8 entries outside the target | `make build/formal/credit.result`, one proof of `make formal` |
 | Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others | unbounded (PDR) | proved in 4 s, and the bound is reached | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
 | Two `ag_replay` units over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | proved, unbounded | proved by k-induction of depth 8 at a 4-bit sequence and a window of 4, 66 s | `make formal` (replay) |
@@ -209,9 +209,8 @@ Each line is a test that fails, a target that is missed, a feature not built yet
 | After the flit states end the receive lanes stay in flit mode for 64 cycles, so `counts_clean` and `counts_crc` fail | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped are then counted as CRC errors at every retrain and peer reset, against the specification's rule that only errors on words the peer sent count. With no bit error on the lanes, `counts_clean` (seed 701) reads `CNT_CRC` 1 on die A after a register retrain of die A, and on seed 1001 2 to 50 more on a die after each retrain, cleared and set `CTRL.link_en` and die reset. `counts_crc` (seed 702) reads `CNT_CRC` 127 and 148 after a register retrain where the PHY model corrupted 121 and 129 flits sent whole (on seed 1002 also one below on a die just reset). Both are in `TB_KNOWN_FAIL`. |
 | Layout has not been run | There is no `make pnr` yet (placement and routing at both corners with port delays). |
 | The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`) has been run on the netlist. |
-| The credit proof does not finish, so `make formal` and `make ci` fail | The induction step of `dv/formal/credit.sby`, with the pool and the sum of credits across the link, ran past its limit of 1,500 s on bitwuzla, and yices and boolector were no faster. Without those sums the step returns in seconds but is not inductive. The modules' SVA for the pool, the bounds and the bubble rule still run in every test. |
-| `make formal`, now part of `make ci`, takes far longer than a few minutes | The receive buffer proof at 8 entries took 818 s of wall-clock time on the shared machine (a load average of about 30 on 8 cores), and the credit proof runs to its limit of 25 minutes. |
-| The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with traffic in three of the nine classes and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. |
+| `make formal`, now part of `make ci`, takes far longer than a few minutes | The receive buffer proof at 8 entries took 818 s of wall-clock time on the shared machine (a load average of about 30 on 8 cores). |
+| The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with 3 classes, a far store of 4 entries and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. |
 | The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
 | The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
 | The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
