@@ -1803,10 +1803,10 @@ message counts in the far store from the cycle it is taken. The proof shows that
 
 The per-class equations carry the induction. Without the total across the link and the bound of the far store's
 sum, the step still passes at 4 entries, so both follow from them. The proof passes by k-induction of depth 1
-in 12 s against a limit of 60 s. The same proof at 8 entries (4-bit counts) passed in 113 s to 322 s, with
-about 90 s of processor time, and at 16 entries it was not decided within 5 minutes, so both are left out of
-the target. The earlier harness at the product's widths (9 classes with traffic in three, 256 entries) did not
-finish the step within 1,500 s.
+in 12 s against a limit of 60 s. At 8 entries (4-bit counts) it passed in 322 s at depth 1 and in 113 s at
+depth 2 under a lighter load, both with about 90 s of processor time, and at 16 entries it was not decided
+within 5 minutes, so both are left out of the target. The earlier harness at the product's widths (9 classes
+with traffic in three, 256 entries) did not finish the step within 1,500 s.
 
 The proof leaves out the data credits, the mapping of classes 1, 3 and 5 onto their head returns and of the
 coherence classes onto codes 9 to 11, which is done in ``ag_arb``, and the stream credit bank. The data mirror

@@ -126,7 +126,7 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 818 s on the shared machine | `make build/formal/rxbuf.result`, one proof of `make formal` |
-| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | proved by k-induction of depth 1 in 12 s, and in 113 s to 322 s at 8 entries outside the target | `make build/formal/credit.result`, one proof of `make formal` |
+| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | proved by k-induction of depth 1 in 12 s, and in 113 s to 322 s at 8 entries (depth 1 or 2) outside the target | `make build/formal/credit.result`, one proof of `make formal` |
 | Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others | unbounded (PDR) | proved in 4 s, and the bound is reached | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
 | Two `ag_replay` units over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | proved, unbounded | proved by k-induction of depth 8 at a 4-bit sequence and a window of 4, 66 s | `make formal` (replay) |
