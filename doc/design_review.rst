@@ -212,3 +212,56 @@ taken into the design, and the test or run that covers it.
      - The share register accepts one or two beats. A write of three or more is refused with an error status.
      - ``det_change``: writes of 0 and 3 refused, 1 and 2 taken. ``det_min_*``: reverse traffic progresses at
        share two.
+
+Review of the shorter deterministic path
+----------------------------------------
+
+The shortened stream path (merged lane and extraction stages, the later flit choice at x8 and x4, the release
+pass-through) and its trained minimum of D + r + 4B + 13 were given, with the requirements, the plan and the
+stage budget of the microarchitecture document, to a reviewer who had no part in the change. The reviewer
+recomputed the formula per width from the stage table, checked markers, nak words, full flits, message
+position, the deskew wait, control flits, changes of ``DET_N`` and replay against it, and found the faults
+below. D1 and D2 are older than the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - D1
+     - A register retrain on one die closes only its own acceptance. The peer keeps accepting flagged beats,
+       which are lost at the link drop, resent after the link-up and delivered late (counted in ``CNT_LATE``),
+       while use case one asks for every latency equal to N.
+     - high
+     - None yet. A register retrain in deterministic mode would first notify the peer over the sideband, and
+       both dies would close acceptance and drain before training starts. Listed in the known issues.
+     - ``det_x16``, ``det_x8`` and ``det_x4`` count these beats and check every other beat exact. A test that
+       requires ``CNT_LATE`` zero on both dies does not exist yet.
+   * - D2
+     - A flit packed at x8 with seven messages survives a warm retrain to x16. Its pacing holds the choice two
+       flits after it leaves, while the acceptance window does not look at pacing, so a beat accepted for that
+       choice launches four cycles late and reaches ``m_axis`` up to three cycles after its due time.
+     - medium
+     - None yet. The window would stay closed while pacing blocks its target choice. Listed in the known
+       issues.
+     - None yet. The case needs a warm retrain to a wider width with the old flit image over the new cap.
+   * - D3
+     - The specification called ``TRAINED_MIN`` the least ``DET_N`` that works on a link without errors, but
+       the formula also holds one nak word, a share of two and the r term on either time role, so one less
+       often works.
+     - low
+     - The specification now calls it a worst-case bound that allows for one nak word, a share of two and
+       either time role, and no longer the least working value.
+     - ``det_send_*`` print the worst acceptance-to-far-message time against the bound. No test places a nak
+       word in the worst position.
+   * - D4
+     - The documents said ``DET_N`` of 24 and 25 is reached on no link, but D counts the latest lane's skew, so a
+       short wire with little skew gives a trained minimum of 24 at x16.
+     - low
+     - The claim was dropped, and the minimum is stated with its wire and skew.
+     - ``det_min_low_x16``: a one-cycle wire with skews up to 64 UI gives ``TRAINED_MIN`` of 24 or less, and
+       ``DET_N`` of 24 is exact.

@@ -1355,9 +1355,10 @@ acceptance is open or not. Its beats are never sent, so they do not count toward
 Trained minimum
 ~~~~~~~~~~~~~~~
 
-``TRAINED_MIN`` is the least ``DET_N`` for which every flagged beat from this die reaches the far ``m_axis``
-by its due time, for any traffic in either direction and any marker position, as long as the link has no
-errors. It is computed from the width and ``RTT.one_way`` at every link-up and is zero until the first link-up:
+``TRAINED_MIN`` is a worst-case bound on ``DET_N``: at or above it every flagged beat from this die reaches the
+far ``m_axis`` by its due time, for any traffic in either direction, any marker position, one nak word on this
+die's lanes, a share of two and either time role. It is not the least value that works on a given link, which
+can be one to three cycles lower. It is computed from the width and ``RTT.one_way`` at every link-up and is zero until the first link-up:
 
    ``TRAINED_MIN`` = D + r + 4B + 13
 

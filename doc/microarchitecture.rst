@@ -1507,9 +1507,9 @@ With ``DetReleaseLat`` at 3, ``TRAINED_MIN`` is D + r + 17 at x16, D + r + 21 at
 the PHY model D is the delay of the latest lane (the wire plus ceil(s / 32) for its skew) plus 4 cycles, so a
 ``DET_N`` of 64 is reached up to D + r = 47 at x16, which is the longest wire of the specification with
 96 UI of skew (``det_change`` measures 64 there), 43 at x8 (a wire of about 36 cycles) and 35 at x4 (about 28
-cycles). At a 64-cycle round trip (D = 32) the trained minimum is 61 at x4. On the shortest wire that the
-top-level tests draw (2 cycles, up to 96 UI of skew) ``det_min_x16`` measures 26 at x16, so ``DET_N`` of 24
-and 25 is not reached on any link. The runs below measured the time from acceptance to the far ``rx_msg_o``,
+cycles). At a 64-cycle round trip (D = 32) the trained minimum is 61 at x4. On a 2-cycle wire with up to 96 UI
+of skew ``det_min_x16`` measures 26 at x16. A one-cycle wire with the latest lane at 64 UI or less gives 24
+(``det_min_low_x16``), so every ``DET_N`` of the range is usable on a short, well-matched link. The runs below measured the time from acceptance to the far ``rx_msg_o``,
 which the bound allows up to ``TRAINED_MIN`` less ``DetReleaseLat``.
 
 .. list-table::
