@@ -1015,6 +1015,27 @@ show that the header met the expiry.
        and a header for 12 in that cycle. Each cold start must count exactly the messages from the furthest of
        those acks to flit 13. Without the walk's start at those acks every case counted from flit 3
 
+Trained minimum bench
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/detbound`` drives ``ag_det_bound`` alone through link-ups at every width, with both values of the
+round trip's low bit. On ``RTT.one_way`` of 255, 300, 4095 and 65535 the bound must read 255, because every
+other term of the formula only adds to D. On 1, 40 and 120 it must lie between D + r and 254. After each
+link-up the link drops and the delay input changes, and the bound must keep its value until the next link-up.
+The top-level testbench cannot reach the saturation, since its wire delay stops at 63 cycles and the
+interface supports 40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``saturate``
+     - 451
+     - 42 link-ups, bound zero before the first one
+
 Running
 ~~~~~~~
 
