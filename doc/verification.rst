@@ -881,7 +881,8 @@ cycle of flit mode, with the start-of-flit flag on every fourth accepted beat. A
 ``tx_nak_req_i`` for one cycle with a random sequence and waits for ``tx_nak_sent_o`` before the next. Hold
 windows of 1 to 12 cycles are raised at random on ``tx_nak_hold_i``.
 
-The link model delays each physical lane by its own skew of 0 to 96 UI (bit 0 of a word goes first), maps
+The link model delays each physical lane by its own skew of 0 to 96 UI, or 224 UI in ``lane_skew_wide`` (bit 0
+of a word goes first), maps
 lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can flip single bits in
 pattern words, markers and nak words as the test asks.
 
@@ -939,6 +940,10 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
      - 15
      - three trainings: skews alternating 0 and 96 UI, one lane at 96 UI, all lanes near 96 UI (x16, x16
        reversed, x8)
+   * - ``lane_skew_wide``
+     - 26
+     - two trainings with 224 UI of lane-to-lane skew, the most the deskew buffers take: one lane at 224 UI
+       and the rest at none (x16), then alternating 224 UI and none (x8 reversed)
    * - ``lane_marker_err``
      - 16
      - x16 reversed, 40 % of markers corrupted on one lane, 10 % of control words with a code bit flipped on a

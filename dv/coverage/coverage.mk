@@ -23,7 +23,7 @@ endif
 # and do not fail the target. The README's known-issues list gives the reason for each.
 COV_KNOWN_MISS := ag_credit_rx.LinkBackWithTake ag_credit_tx.RequestStoppedByBubble ag_det_bound.FlaggedLaunchAtBound
 COV_KNOWN_MISS += ag_flit_extract.FullQueue ag_flit_pack.KeptFallback ag_flit_recv.BadForm ag_flit_recv.OverrunSeen
-COV_KNOWN_MISS += ag_lane_deskew.DeskewLateLane ag_replay.HeldHeaderReplaced ag_sideband.MailboxWaits
+COV_KNOWN_MISS += ag_replay.HeldHeaderReplaced ag_sideband.MailboxWaits
 COV_KNOWN_MISS += ag_time_sync.SlaveBusyDrop ag_train_rtt.EchoReplaced
 
 .PHONY: coverage

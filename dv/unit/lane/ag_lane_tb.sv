@@ -5,7 +5,8 @@ module ag_lane_tb;
 
   localparam int unsigned MaxErrors = 12;
   localparam int unsigned MaxSkew = 96;  // UI
-  localparam int unsigned HistWords = 6;
+  localparam int unsigned DeskewSkew = 224;  // UI, seven words, the most the deskew buffers take
+  localparam int unsigned HistWords = 8;
   localparam int unsigned HistW = HistWords * LaneW;
   localparam int unsigned LockLimit = 256;  // lock bound of the specification, Lanes
   int unsigned lock_limit = LockLimit;  // the lock restart test bounds the lock after its last wrong marker
@@ -1166,6 +1167,21 @@ module ag_lane_tb;
     );
   endtask
 
+  // Lane-to-lane skew of seven whole words, so that the late lanes start in the last cycle the deskew
+  // buffers allow whatever the bit offsets.
+  task automatic test_skew_wide(output string figures);
+    int unsigned lock_cycles[2];
+    dead = '0;
+    am_interval <= 16'd128;
+    nak_pct = 1;
+    for (int p = 0; p < NumLanes; p++) skew[p] = 0;
+    skew[rand32()%NumLanes] = DeskewSkew;
+    link_phase(WIDTH_X16, 1'b0, 4000, lock_cycles[0]);
+    for (int p = 0; p < NumLanes; p++) skew[p] = (p % 2 == 0) ? DeskewSkew : 0;
+    link_phase(WIDTH_X8, 1'b1, 4000, lock_cycles[1]);
+    figures = $sformatf("locks=%0d,%0d %s", lock_cycles[0], lock_cycles[1], link_figures(lock_cycles[1]));
+  endtask
+
   // Flit launch to arrival is a fixed base plus the whole cycles by which the latest active lane holds back
   // the last bit of a word, whatever the width, reversal, dead lanes and skew of the other lanes.
   task automatic test_delay(output string figures);
@@ -1541,6 +1557,7 @@ module ag_lane_tb;
       "x8": test_link(WIDTH_X8, 1'b1, 3, figures);
       "x4": test_link(WIDTH_X4, 1'b1, 6, figures);
       "skew": test_skew(figures);
+      "skew_wide": test_skew_wide(figures);
       "marker_err": test_marker_err(figures);
       "nak": test_nak(figures);
       "relock": test_relock(figures);
