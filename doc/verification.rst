@@ -882,9 +882,8 @@ cycle of flit mode, with the start-of-flit flag on every fourth accepted beat. A
 windows of 1 to 12 cycles are raised at random on ``tx_nak_hold_i``.
 
 The link model delays each physical lane by its own skew of 0 to 96 UI, or 224 UI in ``lane_skew_wide`` (bit 0
-of a word goes first), maps
-lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can flip single bits in
-pattern words, markers and nak words as the test asks.
+of a word goes first), maps lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can
+flip single bits in pattern words, markers and nak words as the test asks.
 
 The wire decoder reads A's ``lane_tx_o`` with its own model of striping, the per-lane scrambler and the control
 words from the contract, so the transmit side is checked without the receiver's help. It checks:
