@@ -312,6 +312,18 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - the far die's acks are lost until 32 flits are unacked; new payload stops, idle flits keep flowing, the
        replay timeout resends
      - most unacked, idle flits during the stall, timeouts
+   * - ``mailbox_training``
+     - 801
+     - both dies send mailbox messages one after another from reset until the link is up, so that messages
+       wait behind training messages; each arrives once with its payload, without an overrun, and
+       ``tx_busy`` is clear once it has arrived; training loses no sideband message
+     - link-up cycles, messages each way, messages before link-up
+   * - ``bubble_stop``
+     - 802
+     - die B advertises no reservations, response classes capped at zero and a head pool of 16, and holds its
+       stream port; die A's stream fills B's head store to exactly 15 entries (bubble rule) and stops there,
+       then every held beat is delivered after the release and the store empties
+     - entries held, store peaks, beats
 
 Every test starts from a reset of both dies, in which the first APB read of each die is started with the
 release of ``rst_ni`` and must complete after exactly two wait states with ``CTRL`` at 0x709. At its end every

@@ -464,6 +464,10 @@ class ag_tb_tests;
   // error counters
   `include "tests/ag_tb_test_error_counts.svh"
 
+  // directed coverage
+  `include "tests/ag_tb_test_mailbox.svh"
+  `include "tests/ag_tb_test_bubble.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -607,6 +611,10 @@ class ag_tb_tests;
 
       // credit mirror
       "regs_mirror":     test_regs_mirror();
+
+      // directed coverage
+      "mailbox_training": test_mailbox_training();
+      "bubble_stop":     test_bubble_stop();
 
       default:           tb_error($sformatf("no test named %s", name));
     endcase

@@ -100,6 +100,9 @@ TB_TESTS += regs_mirror:173
 # die resets on further seeds, reset_b:6209 with the survivor's unacknowledged flits across the sequence wrap
 TB_TESTS += reset_a:6101 reset_b:6209
 
+# directed tests for cover points
+TB_TESTS += mailbox_training:801 bubble_stop:802
+
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := counts_clean:701 counts_crc:702 regs_mirror:173 replay_credit:323 reset_b:6209
