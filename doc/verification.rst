@@ -312,6 +312,18 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - the far die's acks are lost until 32 flits are unacked; new payload stops, idle flits keep flowing, the
        replay timeout resends
      - most unacked, idle flits during the stall, timeouts
+   * - ``mailbox_training``
+     - 801
+     - both dies send mailbox messages one after another from reset until the link is up, so that messages
+       wait behind training messages; each arrives once with its payload, without an overrun, and
+       ``tx_busy`` is clear once it has arrived; training loses no sideband message
+     - link-up cycles, messages each way, messages before link-up
+   * - ``bubble_stop``
+     - 802
+     - die B advertises no reservations, response classes capped at zero and a head pool of 16, and holds its
+       stream port; die A's stream fills B's head store to exactly 15 entries (bubble rule) and stops there,
+       then every held beat is delivered after the release and the store empties
+     - entries held, store peaks, beats
 
 Every test starts from a reset of both dies, in which the first APB read of each die is started with the
 release of ``rst_ni`` and must complete after exactly two wait states with ``CTRL`` at 0x709. At its end every
@@ -881,9 +893,9 @@ cycle of flit mode, with the start-of-flit flag on every fourth accepted beat. A
 ``tx_nak_req_i`` for one cycle with a random sequence and waits for ``tx_nak_sent_o`` before the next. Hold
 windows of 1 to 12 cycles are raised at random on ``tx_nak_hold_i``.
 
-The link model delays each physical lane by its own skew of 0 to 96 UI (bit 0 of a word goes first), maps
-lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can flip single bits in
-pattern words, markers and nak words as the test asks.
+The link model delays each physical lane by its own skew of 0 to 96 UI, or 224 UI in ``lane_skew_wide`` (bit 0
+of a word goes first), maps lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can
+flip single bits in pattern words, markers and nak words as the test asks.
 
 The wire decoder reads A's ``lane_tx_o`` with its own model of striping, the per-lane scrambler and the control
 words from the contract, so the transmit side is checked without the receiver's help. It checks:
@@ -939,6 +951,10 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
      - 15
      - three trainings: skews alternating 0 and 96 UI, one lane at 96 UI, all lanes near 96 UI (x16, x16
        reversed, x8)
+   * - ``lane_skew_wide``
+     - 26
+     - two trainings with 224 UI of lane-to-lane skew, the most the deskew buffers take: one lane at 224 UI
+       and the rest at none (x16), then alternating 224 UI and none (x8 reversed)
    * - ``lane_marker_err``
      - 16
      - x16 reversed, 40 % of markers corrupted on one lane, 10 % of control words with a code bit flipped on a
@@ -1014,6 +1030,27 @@ show that the header met the expiry.
        9, a header for 11 with a nak word for 6, a nak word for 8 with a header for 5 in the cold start cycle,
        and a header for 12 in that cycle. Each cold start must count exactly the messages from the furthest of
        those acks to flit 13. Without the walk's start at those acks every case counted from flit 3
+
+Trained minimum bench
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/detbound`` drives ``ag_det_bound`` alone through link-ups at every width, with both values of the
+round trip's low bit. On ``RTT.one_way`` of 255, 300, 4095 and 65535 the bound must read 255, because every
+other term of the formula only adds to D. On 1, 40 and 120 it must lie between D + r and 254. After each
+link-up the link drops and the delay input changes, and the bound must keep its value until the next link-up.
+The top-level testbench cannot reach the saturation, since its wire delay stops at 63 cycles and the
+interface supports 40.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Test
+     - Seed
+     - What it checks
+   * - ``saturate``
+     - 451
+     - 42 link-ups, bound zero before the first one
 
 Running
 ~~~~~~~
