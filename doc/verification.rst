@@ -1527,6 +1527,8 @@ yet are given in the README's known issues.
      - ``FifoFullOfFlagged``
    * - ``ag_time_release``
      - ``AbortBeat``
+   * - ``ag_time_release``
+     - ``FlaggedPassedAtOnce``
    * - ``ag_stream``
      - ``ColdWithOpenInput``
    * - ``ag_coh_class``
@@ -1561,6 +1563,8 @@ yet are given in the README's known issues.
      - ``DeskewLateLane``
    * - ``ag_lane_deskew``
      - ``DeskewRestart``
+   * - ``ag_lane_deskew``
+     - ``DeskewPassThrough``
    * - ``ag_lane_destripe``
      - ``DestripeNakMidBeat``
    * - ``ag_lane_destripe``
@@ -1613,8 +1617,12 @@ yet are given in the README's known issues.
      - ``BadForm``
    * - ``ag_flit_recv``
      - ``OutOfSequence``
+   * - ``ag_flit_recv``
+     - ``CutSeen``
    * - ``ag_flit_extract``
      - ``FullQueue``
+   * - ``ag_flit_extract``
+     - ``DirectFromVerdict``
    * - ``ag_replay_rx``
      - ``HeaderOutsideWindow``
    * - ``ag_replay_rx``
@@ -1700,7 +1708,7 @@ yet are given in the README's known issues.
    * - ``ag_arb``
      - ``BankFlushed``
    * - ``ag_det_bound``
-     - ``FlaggedLaunchAtBound``
+     - ``FlaggedLaunchForgiven``
 
 Formal proofs
 -------------
