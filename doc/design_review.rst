@@ -213,6 +213,60 @@ taken into the design, and the test or run that covers it.
      - ``det_change``: writes of 0 and 3 refused, 1 and 2 taken. ``det_min_*``: reverse traffic progresses at
        share two.
 
+Review of the release
+---------------------
+
+The known issues and notes of the release before this one were read again against the RTL. Each case below
+was fixed with a test that fails without the fix, except the pick handshake, which waits on layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - V1
+     - The receive lanes stay in flit mode for 64 cycles after the flit states, so words that arrive after the
+       peer stopped count as CRC and marker errors at every retrain and peer reset, and feed the retrain
+       thresholds.
+     - medium
+     - The first word cycle with zero on every active lane ends the peer's words. A flit cut there is dropped
+       without a count, and a die in up retrains when its peer stops. The transmit side leaves flit mode with
+       the incoming mode, so no idle beat completes a cut flit.
+     - ``counts_clean``: every error counter of both dies zero after retrains of every cause and resets.
+       ``counts_crc``: ``CNT_CRC`` equal to the corrupted flits the PHY model sent whole. Lane bench
+       ``peer_stop``.
+   * - V2
+     - A header or nak word still in ``ag_replay``'s input register at the cold start is dropped, so the
+       survivor of a peer reset counts a flit's transfers as dropped that the peer had received.
+     - low
+     - The cold start's drop walk begins at the furthest ack in the window still in the input stage or
+       arriving with it.
+     - Replay bench test ``cold_ack`` places the ack in exactly that cycle. ``reset_a`` and ``reset_b`` on
+       ten new seeds each, with exact drop counts.
+   * - V3
+     - Software cannot read the sender's head and data credits per class.
+     - low
+     - Read-only registers ``HEAD_MIRRORc``, ``DATA_MIRRORc`` and ``POOL_MIRROR`` show the sender's mirror.
+     - ``regs_mirror``, and ``replay_credit`` reads the mirror beside the far stores.
+   * - V4
+     - ``ag_det_bound`` matched launches to accepted beats by count, so a beat left from before a retrain could
+       hide a late launch.
+     - low
+     - Each launch is matched to its own entry by its due time.
+     - ``make drain-check`` plants a launch one flit time late in a copy and passes only when ``det_min_x16``
+       fails on the drain assertion.
+   * - V5
+     - The pick handshake from ``ag_proto`` through ``ag_arb`` into ``ag_flit`` is combinational across three
+       units and is the worst path of ``make synth`` (+308.8 ps at WC before placement, 59 cell levels).
+     - medium
+     - None yet. It stays only if the layout of those units shows positive slack, and they have not been laid
+       out. Listed in the known issues.
+     - ``make synth`` (named path), ``make pnr-chain`` (legs through ``ag_proto`` and ``ag_arb``).
+
 Review of the shorter deterministic path
 ----------------------------------------
 

@@ -1679,8 +1679,8 @@ These were left as they are:
 
 * A kept pick could be written straight into the staged flit in the choice cycle, one cycle less. That puts
   the pick handshake of ``ag_proto``, ``ag_arb`` and ``ag_flit`` in front of the choice multiplexer and ties
-  the choice to the pick, which would close a loop through ``pick_ready_o``. If the lead registers the pick
-  handshake, the window has to open one cycle earlier for the same flit, which costs one cycle on this path,
+  the choice to the pick, which would close a loop through ``pick_ready_o``. If the pick handshake is registered,
+  the window has to open one cycle earlier for the same flit, which costs one cycle on this path,
   unless the kept path bypasses the new register.
 * The beat register of ``ag_lane_tx``. Removing it would move the lane's take to the last word of a beat and
   break the launch prediction of ``ag_flit_send``.

@@ -297,8 +297,8 @@ with the platform's ASAP7 RVT cell models, ``empty.v`` and our RAM models in ``d
 ``make netlist-sim`` was not run. Verilator was measured on unit netlists of the same flow with the same
 cell models: 4,261 cells took 8 s of CPU and 156 MB, and 12,921 cells took 29 s and 417 MB, to verilate
 alone, with 17 MB of C++ for the larger one. At about 30 KB per cell the 551,000-cell netlist needs some
-16 GB and 20 minutes to verilate, before about 700 MB of C++ is compiled. That did not fit the shared
-23 GB machine of this session.
+16 GB and 20 minutes to verilate, before about 700 MB of C++ is compiled. That did not fit the 23 GB
+machine beside the other runs.
 
 Limits
 ------
@@ -452,7 +452,7 @@ Results
 ~~~~~~~
 
 Only ``ag_train`` and ``ag_regs`` were run, on the RTL of this release. Both were still in detailed routing
-at the end of the session, so the figures below are from the step after the clock tree, timed with
+when the runs were stopped, so the figures below are from the step after the clock tree, timed with
 ``make pnr-report PNR_STAGE=cts`` on wires estimated from placement. The router's DRC count is not known.
 
 .. list-table::

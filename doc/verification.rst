@@ -547,8 +547,8 @@ corrupted by this setting, so their exclusion from the count is not tested.
        ``errors_flit_mode_only``, CRC, marker and replay retrain triggers off, stream and coherence traffic.
        After 8,000 cycles of a steady link (no flit-mode session may end), and after each register retrain and
        reset under errors, ``CNT_CRC`` of each die equals the corrupted flits sent whole towards it, counted
-       from its own reset on. ``CNT_RETRAIN`` as in ``counts_clean``, nothing lost, at least 20 corrupted
-       flits each way
+       from its own reset on. Errors stay on for 5,000 cycles after each event. ``CNT_RETRAIN`` as in
+       ``counts_clean``, nothing lost, at least 20 corrupted flits each way in every phase
      - corrupted flits whole and cut per direction, bit errors
 
 Deterministic latency
@@ -614,6 +614,11 @@ sideband.
        B response and one coherence response must reach die B, at least four flit-mode markers must pass, and
        every flagged beat must be exact within the share per flit time
      - least R, B and coherence responses per window, markers, latency histogram, share peak
+   * - ``det_min_low_x16``
+     - 414
+     - as ``det_min_x16`` on a one-cycle wire with lane skews drawn up to 64 UI. ``TRAINED_MIN`` must be 24 or
+       less, so that ``DET_N`` of 24 is taken and every flagged beat is exact at it
+     - as ``det_min_x16``
    * - ``det_change``
      - 421
      - review finding R7 at x16: ``DET_N`` from 64 to the least allowed value and back, then 40 random steps

@@ -125,7 +125,7 @@ delayed lane, with the other lanes' skew on top.
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
 | Every flagged stream beat presented exactly `DET_N` cycles after its acceptance, at `DET_N` equal to the trained minimum on the shortest wire, full-rate stream, reverse AXI and coherence responses, x16, x8, x4 | every beat exact, at most the share per flit time, reverse R, B and coherence responses progress | N = 26, 30, 38: 12,865, 6,742 and 3,750 beats, all exact, 2.00 beats per flit, reverse traffic in every 2,000-cycle window | `make test-top` (det_min_x16, det_min_x8, det_min_x4) |
 | Use case one: 500 retrains with skew, wire delay (2 to 40 cycles) and lane repair drawn once per retrain for both directions, N drawn from the trained minimum to 64, saturating stream one way and AXI and stream the other | every latency equal to N, N below the minimum refused | x16: trained minimum 26 to 64, all 501 link-ups in deterministic mode, 126,894 beats of the saturating stream all exact. x8: 30 to 68, 449 in deterministic mode and 52 refused every N, 56,605 beats all exact. x4: 37 to 76, 336 and 165, 21,210 beats all exact. The reverse stream's beats still in flight when the far die starts a register retrain arrive late and are counted in `CNT_LATE`, as the specification allows (x16: 4,470 of 41,091), and every other reverse beat is exact | `make test-top` (det_x16, det_x8, det_x4) |
-| Trained minimum, D the one-way delay and r bit 0 of the round trip | at x16 on the shortest wire at most 24, at x4 with a 64-cycle round trip at most 64 | D + r + 17, 21 and 29 at x16, x8 and x4, so 61 at x4 with a 64-cycle round trip. 26 at x16 on the shortest wire (2 cycles with up to 96 UI of skew), missed (see the known issues). At most 64 up to the 40-cycle wire at x16 (64 measured there), about 36 at x8 and 28 at x4. Worst acceptance-to-far-message time within 1 to 2 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4, det_min_x16, det_change) |
+| Trained minimum, D the one-way delay and r bit 0 of the round trip | at x16 on the shortest wire at most 24, at x4 with a 64-cycle round trip at most 64 | D + r + 17, 21 and 29 at x16, x8 and x4, so 61 at x4 with a 64-cycle round trip. At x16, 24 on a one-cycle wire with lane skews up to 64 UI, with `DET_N` of 24 exact, and 26 on a 2-cycle wire with up to 96 UI (see the known issues). At most 64 up to the 40-cycle wire at x16 (64 measured there), about 36 at x8 and 28 at x4. Worst acceptance-to-far-message time within 1 to 2 cycles of the bound | `make test-top` (det_send_x16, det_send_x8, det_send_x4, det_min_x16, det_min_low_x16, det_change) |
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
@@ -156,7 +156,7 @@ delayed lane, with the other lanes' skew on top.
 
 `make pnr` lays the design out on ASAP7 in cuts of one unit each, because the whole design is over 500,000
 cells (see the layout section of `doc/synthesis.rst` for the cuts, constraints and exceptions). Only
-`ag_train` and `ag_regs` were run. Neither had finished detailed routing by the end of the session, so the
+`ag_train` and `ag_regs` were run. Neither had finished detailed routing when the runs were stopped, so the
 figures below are those the runs reached after the clock tree, timed with wires estimated from placement
 (`make pnr-report PNR_STAGE=cts`), and the DRC count is not known. The runs used the RTL of commit 51119af
 and the port delays and flow settings of commit 145edf8. After global routing, the flow's own report
