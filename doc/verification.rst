@@ -1,14 +1,14 @@
 Verification
 ============
 
-The block is verified by four unit testbenches (``ag_lane``, ``ag_rxbuf``, ``ag_replay`` and the stream
-release), a top-level testbench with two dies, a transaction-level reference model, planted faults and two
-Murphi models of the replay protocol. The testbenches and the reference model were written from the interface
-specification and the unit contracts, without reading the RTL bodies, except for the stream release bench, the
-directed tests ``time_sync``, ``det_send_*`` and ``replay_hold_*``, and the tests added to kill planted faults,
-which were written from the specification's rules by designers who had read the RTL. Expected values come from
-the reference model or from zlib, never from the design. Every test runs from a random initial state
-(``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed seed, with the RTL
+The block is verified by five unit testbenches (``ag_lane``, ``ag_rxbuf``, ``ag_replay``, the stream release and
+the trained minimum), a top-level testbench with two dies, a transaction-level reference model, planted faults
+and two Murphi models of the replay protocol. The testbenches and the reference model were written from the
+interface specification and the unit contracts, without reading the RTL bodies, except for the stream release
+bench, the directed tests ``time_sync``, ``det_send_*`` and ``replay_hold_*``, and the tests added to kill
+planted faults, which were written from the specification's rules by designers who had read the RTL. Expected
+values come from the reference model or from zlib, never from the design. Every test runs from a random initial
+state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``) on a fixed seed, with the RTL
 assertions on, and prints one ``PASS`` or ``FAIL`` line with its figures.
 
 Top-level testbench
