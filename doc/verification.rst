@@ -1976,8 +1976,10 @@ of 4. Reads are picked with ``ready_o`` and return ``RxBufRdLat`` cycles later, 
 due time from 4 cycles before to 27 after its arrival, and a tag in ``tid``. The time counter counts by one
 and may be stepped to any value, as a slave step does. The proof shows that beats leave in arrival order,
 that a flagged beat is never shown before its due cycle unless a step moved the time back under a beat
-already shown, and that it is shown in its due cycle, or at once when it reaches the port late. It is
-unbounded, by PDR.
+already shown, and that it is shown in its due cycle, or at once when it reaches the port late. A read
+that reaches an empty FIFO is the head in its arrival cycle, as the release presents it at once, and is kept
+only if it is not taken then. It is unbounded, by PDR, and took 125 s on a quiet machine. A copy whose
+pass-through ignores the due time fails it at step 4.
 
 The module assertions that restate these properties:
 

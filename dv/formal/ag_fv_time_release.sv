@@ -89,19 +89,34 @@ module ag_fv_time_release
   );
 
   // REFERENCE QUEUE
-  // The beats in arrival order with their flag and due time, and whether the head has been shown untaken.
+  // The beats in arrival order with their flag and due time, and whether the head has been shown untaken. A
+  // read that reaches an empty queue is the head in its arrival cycle and is kept only if it is not taken.
   localparam int unsigned CountW = $clog2(Depth + 1);
 
   logic [Depth-1:0] ref_det_q;
   logic [Depth-1:0][31:0] ref_due_q;
   logic [Depth-1:0][7:0] ref_tid_q;
   logic [CountW-1:0] ref_count_q;
+  logic ref_held;
+  logic ref_any;
   logic ref_pop;
+  logic ref_queue_pop;
+  logic ref_store;
+  logic head_det;
+  logic [31:0] head_due;
+  logic [7:0] head_tid;
   logic shown_q;
   logic signed [31:0] slack;
 
-  assign ref_pop = (ref_count_q != '0) && tvalid && ready_i;
-  assign slack   = $signed(time_q - ref_due_q[0]);
+  assign ref_held      = (ref_count_q != '0);
+  assign ref_any       = ref_held || rx_valid;
+  assign head_det      = ref_held ? ref_det_q[0] : rx_msg.det;
+  assign head_due      = ref_held ? ref_due_q[0] : rx_msg.due;
+  assign head_tid      = ref_held ? ref_tid_q[0] : rx_msg.tid;
+  assign ref_pop       = ref_any && tvalid && ready_i;
+  assign ref_queue_pop = ref_held && ref_pop;
+  assign ref_store     = rx_valid && !(!ref_held && ref_pop);
+  assign slack         = $signed(time_q - head_due);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,19 +127,19 @@ module ag_fv_time_release
       shown_q     <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < Depth; i++) begin
-        if (ref_pop && (i + 1 < Depth)) begin
+        if (ref_queue_pop && (i + 1 < Depth)) begin
           ref_det_q[i] <= ref_det_q[i+1];
           ref_due_q[i] <= ref_due_q[i+1];
           ref_tid_q[i] <= ref_tid_q[i+1];
         end
-        if (rx_valid && (32'(ref_count_q) - 32'(ref_pop) == i)) begin
+        if (ref_store && (32'(ref_count_q) - 32'(ref_queue_pop) == i)) begin
           ref_det_q[i] <= rx_msg.det;
           ref_due_q[i] <= rx_msg.due;
           ref_tid_q[i] <= rx_msg.tid;
         end
       end
-      ref_count_q <= ref_count_q + CountW'(rx_valid) - CountW'(ref_pop);
-      shown_q     <= (ref_count_q != '0) && tvalid && !ready_i;
+      ref_count_q <= ref_count_q + CountW'(ref_store) - CountW'(ref_queue_pop);
+      shown_q     <= ref_any && tvalid && !ready_i;
     end
   end
 
@@ -133,13 +148,13 @@ module ag_fv_time_release
     if (rst_ni) begin
       // the buffer keeps to the room it was given
       assert (32'(ref_count_q) <= Depth);
-      if (ref_count_q != '0) assert (tid == ref_tid_q[0]);
+      if (ref_any) assert (tid == head_tid);
 
       // never before the due cycle, unless a step moved the time back under a beat already shown
-      if (tvalid && (ref_count_q != '0) && ref_det_q[0] && !shown_q) assert (!slack[31]);
+      if (tvalid && ref_any && head_det && !shown_q) assert (!slack[31]);
 
       // shown in its due cycle, and at once when it reaches the port late
-      if ((ref_count_q != '0) && ref_det_q[0] && !slack[31]) assert (tvalid);
+      if (ref_any && head_det && !slack[31]) assert (tvalid);
     end
   end
 
