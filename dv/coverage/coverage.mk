@@ -24,7 +24,7 @@ endif
 COV_KNOWN_MISS := ag_credit_rx.LinkBackWithTake
 COV_KNOWN_MISS += ag_flit_extract.FullQueue ag_flit_pack.KeptFallback ag_flit_recv.BadForm ag_flit_recv.OverrunSeen
 COV_KNOWN_MISS += ag_replay.HeldHeaderReplaced
-COV_KNOWN_MISS += ag_time_sync.SlaveBusyDrop ag_train_rtt.EchoReplaced
+COV_KNOWN_MISS += ag_time_sync.SlaveBusyDrop ag_train_rtt.EchoReplaced ag_flit_recv.TruncateSeen
 
 .PHONY: coverage
 

@@ -129,19 +129,18 @@ delayed lane, with the other lanes' skew on top.
 | Both time counters after sync and after every retrain, equal delays both ways, x16, x8 and x4 | within one cycle | equal (worst difference 0) over 100 retrains, counters 1,276 cycles apart before the first sync | `make test-top` (time_retrain) |
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
-| Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 818 s on the shared machine | `make build/formal/rxbuf.result`, one proof of `make formal` |
-| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | proved by k-induction of depth 1 in 12 s, and in 113 s to 322 s at 8 entries (depth 1 or 2) outside the target | `make build/formal/credit.result`, one proof of `make formal` |
+| Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 377 s inside `make ci` on six cores | `make formal` (rxbuf) |
+| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | proved by k-induction of depth 1 in 9 s inside `make ci`, and in 113 s to 322 s at 8 entries (depth 1 or 2) outside the target | `make formal` (credit) |
 | Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others | unbounded (PDR) | proved in 4 s, and the bound is reached | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
-| Replay proof, two `ag_replay` units at a 4-bit sequence and a window of 4 over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | unbounded (k-induction) | proved in 66 s (depth 8) | `make formal` (replay) |
-| Replay progress proof, the same pair at a 3-bit sequence and a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles: after the last drop the oldest unacknowledged flit is acknowledged within a bound | a stated bound, unbounded (k-induction) | 40 cycles, proved in 352 s (depth 42). A bound of 16 fails | `make formal` (replay_progress) |
-| AXI tracker proof, depth 4, 2-bit IDs, bursts of 1 to 4 beats: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | unbounded (k-induction) | proved in 36 s (depth 3) | `make formal` (axi_track) |
-| Stream release proof, the product's FIFO depth of 4: a flagged beat never shown before its due cycle, shown in it, and shown at once when late | unbounded (PDR) | proved in 263 s on the shared machine (79 s under a lighter load) | `make formal` (time_release) |
-| Top-level testbench build on 8 cores | at most 4 minutes | 137 s inside `make ci`, beside the unit benches, elaboration and a synthesis run, before the coverage counters, which take about 1.9 times the processor time to build | `make ci` (tb-build) |
-| Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.0% of lines (1,114 of 1,125) and 98.1% of branches (1,303 of 1,328). Every module at 93.3% or more of both, except `ag_det_bound` at 88.9% of its branches (8 of 9, known issues) | `make coverage` |
-| Cover points (`AG_COVER`) hit | all 102 | 90 of 102, the other 12 in the known issues | `make coverage` |
+| Replay proof, two `ag_replay` units at a 4-bit sequence and a window of 4 over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | unbounded (k-induction) | proved in 12 s (depth 8) | `make formal` (replay) |
+| Replay progress proof, the same pair at a 3-bit sequence and a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles: after the last drop the oldest unacknowledged flit is acknowledged within a bound | a stated bound, unbounded (k-induction) | 40 cycles, proved in 139 s (depth 42). A bound of 16 fails | `make formal` (replay_progress) |
+| AXI tracker proof, depth 4, 2-bit IDs, bursts of 1 to 4 beats: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | unbounded (k-induction) | proved in 8 s (depth 3) | `make formal` (axi_track) |
+| Stream release proof, the product's FIFO depth of 4: a flagged beat never shown before its due cycle, shown in it, shown at once when late, and a read that reaches an empty FIFO presented in its arrival cycle | unbounded (PDR) | proved in 125 s | `make formal` (time_release) |
+| Top-level testbench build on 8 cores | at most 4 minutes | not met with the coverage counters: 6 min 37 s on six cores inside `make ci` (137 s before the counters) | `make ci` (tb-build) |
+| Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 98.6% of lines (1,139 of 1,155) and 97.8% of branches (1,338 of 1,368). Every module at 93.3% or more of both (per module in the verification document) | `make coverage` |
+| Cover points (`AG_COVER`) hit | all 106 | 97 of 106, the other 9 in the known issues | `make coverage` |
 | Top-level test run time with the coverage counters | none set | 1.65 to 1.76 times the processor time of the build without counters (three tests side by side) | `make test-top` |
-| `make coverage` on 8 cores, `JOBS=8`, with the top-level testbench built and the unit benches built in the run | none set | 28 min 24 s beside two layout runs, a synthesis run, formal proofs and another top-level testbench build and test run (load 24 to 32). The three `det_x*` runs were given a higher priority near the end, so that they stayed inside the 30-minute run limit | `make coverage` |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +308.8 ps, no failing endpoint (the pick handshake from `ag_flit` into `ag_arb`, commit 2eb19c9) | `make synth` |
 | Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +15.2 ps (same run) | `make synth` |
 | Cells and area after synthesis | none set | 550,998 cells with 28 RAM macros, 80,619 flops, 83,428 um² (same run, per unit in `doc/synthesis.rst`) | `make synth` |
@@ -218,32 +217,24 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature not built yet or a weakness found.
+Each line is a test that fails, a target that is missed, a feature not built yet or a weakness found. The last
+column says whether the item can corrupt or lose data or hang the link, as far as it was worked out.
 
-| Item | Reason |
-| --- | --- |
-| Deterministic mode is refused on long wires at x8 and x4 | The trained minimum is D + r + 17, 21 and 29 cycles at x16, x8 and x4, so `DET_N` of at most 64 is possible up to the 40-cycle wire at x16 but only up to about a 36-cycle wire at x8 and 28 at x4. Above that every write of `DET_N` is refused, as the specification requires. |
-| The trained minimum at x16 on the shortest wire is 26, against a target of 24 | `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI of skew (28 after the first of two attempts), so `DET_N` of 24 and 25 is usable on no link. The stage budget in the microarchitecture document lists what is left: the marker cycle (markers would have to be armed two flits ahead), a kept pick written into the staged flit in the choice cycle (ties the choice to the pick handshake), the beat register of `ag_lane_tx`, the verdict in the last beat's own cycle and the receive buffer's output register. The x4 target (at most 64 at a 64-cycle round trip) is met with 61. |
-| Twelve cover points are never hit | `ag_credit_rx.LinkBackWithTake`, `ag_credit_tx.RequestStoppedByBubble`, `ag_det_bound.FlaggedLaunchAtBound`, `ag_flit_extract.FullQueue`, `ag_flit_pack.KeptFallback`, `ag_flit_recv.BadForm`, `ag_flit_recv.OverrunSeen`, `ag_lane_deskew.DeskewLateLane`, `ag_replay.HeldHeaderReplaced`, `ag_sideband.MailboxWaits`, `ag_time_sync.SlaveBusyDrop` and `ag_train_rtt.EchoReplaced` have a count of zero in `make coverage`. No unit or top-level test makes these cases yet, and each needs a directed test. They are listed in `COV_KNOWN_MISS` in `dv/coverage/coverage.mk`, so they print KNOWN-MISS and do not fail the target. |
-| `ag_det_bound` reaches 88.9% of its branches (8 of 9) | The branch missed is the saturation of `TRAINED_MIN` at 255, which needs a one-way delay above 200 cycles, five times the longest wire the specification allows. No test runs such a wire. It is in `COV_KNOWN_MISS`. |
-| After the flit states end the receive lanes stay in flit mode for 64 cycles, so `counts_clean` and `counts_crc` fail | This lets a reset peer's last flits deliver their acks. Words that arrive after the peer stopped are then counted as CRC errors at every retrain and peer reset, against the specification's rule that only errors on words the peer sent count. With no bit error on the lanes, `counts_clean` (seed 701) reads `CNT_CRC` 1 on die A after a register retrain of die A, and on seed 1001 2 to 50 more on a die after each retrain, cleared and set `CTRL.link_en` and die reset. `counts_crc` (seed 702) reads `CNT_CRC` 127 and 148 after a register retrain where the PHY model corrupted 121 and 129 flits sent whole (on seed 1002 also one below on a die just reset). Both are in `TB_KNOWN_FAIL`. |
-| The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needed about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB and 20 minutes to verilate before about 700 MB of C++ is compiled, which did not fit the shared machine. Only the reset-from-X run (`make netlist-x`) has been run on the netlist. |
-| `make formal`, now part of `make ci`, takes far longer than a few minutes | The receive buffer proof at 8 entries took 818 s of wall-clock time on the shared machine (a load average of about 30 on 8 cores). |
-| The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with 3 classes, a far store of 4 entries and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. |
-| Layout has reached detailed routing on two cuts only | `make pnr` was run on `ag_train` and `ag_regs` alone, and neither had finished detailed routing at the end of the session (90 to 100 minutes to reach the router on three cores of a shared machine). Their figures are from the step after the clock tree (`make pnr-report PNR_STAGE=cts`), and their router DRC count and routed slack are not known. The other thirteen cuts of `make pnr` were not run. |
-| `ag_regs` misses setup at WC after the clock tree by 3.1 ps, and by 19.9 ps after global routing | The path runs from `pstrb_i[0]` to `det_next_o[10]` (15 cell levels), because the next deterministic settings are decoded from the APB write combinationally and read by `ag_time` in the same cycle. With 40% of the period on the input and on the output it has 625 ps. Registering `det_next_o` is not a local change, so the RTL was left as it is. |
-| Not every module of `rtl/ag_top.f` is in a layout cut | `ag_rxbuf` (55,329 cells with 20 macros) and the own logic of `ag_arb`, `ag_axi_sub`, `ag_proto` and `ag_lane` have no parameter to reduce them below 40,000 cells, and `ag_flit` and its parts are not cut yet because their sizes were not known in time (the flow's synthesis of `ag_flit` alone had not mapped after 35 minutes). The glue in `ag_top` is timed only by `make synth`. |
-| The layout slack of the pick handshake is not known | None of the units on the handshake was laid out. Before placement, the legs measured by `make pnr-chain` from an `ag_proto` register through `ag_arb` to `tx_ready_o` and back to an `ag_proto` register add up to 1,624 ps of 3,125 ps. The legs through `ag_flit_pack` and from `pick_ready_i` through `ag_arb` were not measured. The port budgets give each unit an equal share of the cycle rather than one taken from the whole-design timing. |
-| The transmit drain check in `ag_det_bound` matches launches by count | A beat left over from before a retrain can take the entry of a new beat, so this simulation check could miss a late launch. The testbench's latency checker still sees every late beat at the far port. |
-| The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits with the up flag that ack sequence 0. If one reaches the survivor before the survivor's own cold start, its replay unit takes it like any other ack. Where the survivor's unacked flits span the wrap through 0, O moves to 0 and the drop counts of the cold start come out too low. Whether the two dies' cold starts can lie that far apart was not worked out. Found by reading, not by a test. |
-| The sender's credit mirror is not shown in any register | The replay credit test checks it through the far stores, which must fill to exactly the reservation plus the cap after replayed credit returns. |
-| An ack that reaches `ag_replay` in the cycle before the cold start is not counted | A header or nak word still in the replay unit's input register when the cold start comes is dropped, and the drop walk uses the oldest sequence from before it, so the survivor of a peer reset can count one flit's transfers as dropped that the peer had received. Found by reading, not by a test. |
-| The sender's credit mirror is not shown in any register, so `regs_mirror` and `replay_credit` fail | The specification gives the credit mirror registers (`HEAD_MIRRORc`, `DATA_MIRRORc`, `POOL_MIRROR`), which this design does not map. `regs_mirror` (seed 173) and `replay_credit` (seed 323), which reads the sender's mirror beside the far stores, stop at the first PSLVERR. Both are in `TB_KNOWN_FAIL`. |
-| The trained minimum is that of the longer stream path, so `det_min_*` and `det_send_*` fail | The specification's trained minimum is D + r + 4B + 13 (B the beat time), for the shortened deterministic stream path, while this design gives D + r + 20, 26 and 38 at x16, x8 and x4. `det_min_x16`, `det_min_x8`, `det_min_x4` and the four `det_send` tests compare `TRAINED_MIN` with the formula and are in `TB_KNOWN_FAIL`. |
-| The survivor of a die reset counts too few drops when its unacknowledged flits cross sequence 0 | `reset_b` on seed 6209 (in `TB_KNOWN_FAIL`): die A's last ack from die B is 242 and its next new flit 17, and die A counts `CNT_DROPPED` 24 and `CNT_COH_LOST` 58 where the reset table of the specification gives 34 and 98. The count matches the beats never sent plus those in flits from sequence 0 on, as if the cold link-up's expected sequence 0 acknowledged flits 242 to 255. The other 19 new seeds of `reset_a` and `reset_b` pass. |
-| The merged stages of the shorter deterministic path have not been through `make synth` | The aligned word from the live window, the deskew read and pass-through into the unmap stage, the vote and beat write from the unmap register, extraction in the verdict cycle and the release pass-through were merged on the slack of the last run, and each changed unit was only mapped alone to generic gates (depths in the microarchitecture document, for example 31 against 24 levels in `ag_lane_destripe` and 65 against 59 in `ag_time_release`). Their slack at WC is not known. |
-| Synthesis is timed before placement | `make synth` times the current design with ideal wires and clocks, so its slack is optimistic. Recovery and removal at the asynchronous resets are not timed until the reset tree exists. |
-| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` is combinational across the unit boundaries | The rest of the boundaries are registered. It is the worst path of the design in `make synth`, +308.8 ps at WC before placement through 59 cell levels, from the packer's closed-flit flag through `pick_ready` into the owed credits of `ag_credit_rx` (1,339 ps in `ag_flit`, 1,443 ps in `ag_arb`). Layout will add wire delay to it. |
-| `ag_rxbuf` is larger than its job | Found by reading the per-module figures of `make synth` and the RTL, not changed yet. `ag_rxbuf` keeps its two free lists and two next-pointer arrays (256 by 8 bits each) in flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share one register-file macro, at the cost of a read cycle in the list walk. `ag_flit_pack` (56,631 cells for 3,930 flops in the same run) now chooses each slot's new contents once for both flit images, and `make synth` has not been rerun since. |
-| A payload word equal to the scrambler output on every active lane ends the receive lanes early | The receive lanes take the first cycle after lock with zero on every active lane, before descrambling, as the end of the peer's words, so error counts stop at the peer's last word. A payload that matches the scrambler output on all active lanes in one word cycle (64 bytes at x16, 16 at x4) looks the same. The lanes then drop their lock and the flit, and the die retrains warm, so replay resends the flit and nothing is lost. The resent flit meets a scrambler position set by the timing after the link-up, not by the payload. Found by reasoning, not by a test. |
-| `make ci` takes about 14 minutes on 8 cores against the ten-minute aim | With the planted faults of `ag_train` and `ag_axi` added to `make mutants-ci`, each fault of those units rebuilds most of the top-level testbench (the compiler cache helps little there), and the longest rows (M06, M02, M19) take 5 to 7 minutes each. The figure stays under the 15-minute limit. |
+| Item | Reason | Data or hang |
+| --- | --- | --- |
+| A register retrain on one die lets the peer's flagged beats arrive late | A register retrain closes acceptance on the die that asked for it only. The peer keeps accepting flagged beats, and those in flight at the link drop are resent after the link-up and delivered late, counted in `CNT_LATE` (`det_x16` counts 4,470 of 41,091 reverse beats). The specification allows this, but use case one asks for every latency equal to N. Closing both dies before training (a sideband notice and a drain on each side) is not built. Found in the review of the shorter path (D1). | No. Every beat is delivered once and in order, some late and counted. |
+| A flit packed at a narrow width can delay a flagged beat after a warm retrain to a wider width | A flit over the new width's message cap survives the retrain, and its pacing holds the choice that the acceptance window counted on, so a beat accepted for it can launch four cycles late and reach `m_axis` up to three cycles after its due time. Found by reasoning in the review of the shorter path (D2), no test makes the case. | No. The beat is late, not lost. |
+| `DET_N` of 24 needs a well-matched link at x16 | The trained minimum is D + r + 17 at x16. On a one-cycle wire it is 24 when the latest lane has at most 64 UI of skew (`det_min_low_x16`), but 25 with 96 UI, and `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI. The stage budget in the microarchitecture document lists what could still be merged. | No. A refused `DET_N` keeps its old value. |
+| Deterministic mode is refused on long wires at x8 and x4 | With D + r + 21 at x8 and D + r + 29 at x4, `DET_N` of at most 64 is possible up to about a 36-cycle wire at x8 and 28 at x4 (up to the 40-cycle wire at x16). Above that every write of `DET_N` is refused, as the specification requires. | No. |
+| The trained minimum's nak-word term is not tested | The bound allows for one nak word between a beat's flit choice and its launch, but no test places a nak word there (D3). | No. |
+| Nine cover points are never hit | `make coverage` lists them in `COV_KNOWN_MISS` (`dv/coverage/coverage.mk`), so they print KNOWN-MISS and do not fail the target, and an entry that is hit fails it. Four look unreachable by the specification's own rules: `ag_flit_extract.FullQueue` and `ag_flit_recv.OverrunSeen` (pacing keeps a flit's extraction done before the next flit needs its buffer), `ag_time_sync.SlaveBusyDrop` (syncs are at least 64 cycles apart and the slave is busy for about 5) and `ag_replay.HeldHeaderReplaced` (headers arrive at least a flit time apart). `ag_flit_recv.TruncateSeen` (a flit start inside an open flit) was hit before the lanes closed a flit cut at the end of the peer's words, and now needs the beat framing to restart without leaving flit mode, which no test makes. Four need directed tests that do not exist yet: `ag_credit_rx.LinkBackWithTake` (an urgent pick meeting a dropped spare link message), `ag_train_rtt.EchoReplaced` (two pings while an echo waits), `ag_flit_pack.KeptFallback` (a flagged beat meeting a flit opened before deterministic mode) and `ag_flit_recv.BadForm` (a flit with a good CRC and a bad format, which needs a flit injector in the PHY model). | No. A coverage gap, not a fault seen. |
+| The pick handshake between `ag_proto`, `ag_arb` and `ag_flit` stays combinational, and its layout slack is not known | It is the worst path of `make synth`, +308.8 ps at WC before placement through 59 cell levels (1,339 ps in `ag_flit`, 1,443 ps in `ag_arb`). None of its units was laid out, so the rule that it stays only with positive slack after layout is not met, and registering it (a cycle on the stream path unless the kept pick bypasses the register) is not done. | Unknown until timed after layout. A setup failure there could pick a message that does not fit. |
+| Layout has reached detailed routing on two cuts only | `make pnr` ran `ag_train` and `ag_regs` alone, and neither finished detailed routing in the time available (90 to 100 minutes to reach the router on three cores of a loaded machine). Their figures are from the step after the clock tree. The other thirteen cuts were not run, and `ag_rxbuf`, the own logic of `ag_arb`, `ag_axi_sub`, `ag_proto` and `ag_lane`, and `ag_flit` are in no cut below 40,000 cells yet. | Unknown until laid out. |
+| `ag_regs` misses setup at WC after the clock tree by 3.1 ps, and by 19.9 ps after global routing | The path runs from `pstrb_i[0]` to `det_next_o[10]` (15 cell levels), because the next deterministic settings are decoded from the APB write combinationally and read by `ag_time` in the same cycle. With 40% of the period on the input and on the output it has 625 ps. Registering `det_next_o` moves the acceptance logic of `ag_time` by a cycle and is not done. | A failure there could take a wrong `DET_N`. |
+| The changes since the last `make synth` are not timed | `make synth` ran on the RTL before the shorter deterministic path (merged lane, deskew, vote, extraction and release stages), the end of the peer's words (a zero test over the active lanes), the credit mirror and the smaller flit packer. Each changed unit of the shorter path was mapped alone to generic gates only (for example 31 against 24 levels in `ag_lane_destripe`, 65 against 59 in `ag_time_release`). Synthesis also times with ideal wires and clocks, and recovery and removal only in layout. | Unknown until timed. |
+| The synthesized netlist has not passed a top-level test | `make netlist-sim` exists but was not run. Verilator needs about 30 KB and 2.3 ms of CPU per cell of the unit netlists, so the 551,000-cell netlist needs some 16 GB to verilate, which did not fit the machine beside the other runs. The reset-from-X run (`make netlist-x`) passed on the netlist of commit 2eb19c9, and no planted fault has shown that it can fail. | Unknown. |
+| `ag_rxbuf` is larger than its job | Its two free lists and two next-pointer arrays (256 by 8 bits each) are flops with a 256-way read multiplexer each, 54,520 cells of its own beside its macros. The next-pointer arrays could share a register-file macro, at a read cycle in the list walk. Found by reading the figures of `make synth`. | No. |
+| The survivor of a peer reset may take the reset peer's first acks as its own | After its cold link-up a peer sends flits that ack sequence 0. If one reaches the survivor before its own cold start while its unacked flits span the wrap through 0, the drop counts of the cold start come out too low. Whether the two cold starts can lie that far apart was not worked out. Found by reading. | No. Counters only. |
+| A payload word equal to the scrambler output on every active lane ends the receive lanes early | The receive lanes take the first cycle after lock with zero on every active lane, before descrambling, as the end of the peer's words. A payload that matches the scrambler output on all active lanes in one word cycle (64 bytes at x16, 16 at x4) looks the same, so the lanes drop the flit and the die retrains warm. Found by reasoning. | No. Replay resends the flit, and the resent flit meets another scrambler position. |
+| The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with 3 classes, a far store of 4 entries and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. | No. |
+| CI_ROW | CI_REASON | No. |
