@@ -222,7 +222,7 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 
 | Item | Reason | Data or hang |
 | --- | --- | --- |
-| `replay_axi` completes too few AXI transactions, so it is in `TB_KNOWN_FAIL` | Under 50 ppm of bit errors it completes 103 to 133 transactions per direction in its 10,000 cycles, against its floor of 200, where the testbench of the release before completes 514 to 557 on the same design and seeds 143 to 148. The design of the release before fails the same way once only this release's PHY-model change is added (the count of corrupted flits per direction, which changes no word on the wire), so the cause lies in the testbench, and how it shifts the traffic models' random draws was not found. Every transaction that completes is checked OKAY with its data. | Not known to be a design fault. The cause was not found. |
+| `replay_axi` completes too few AXI transactions, so it is in `TB_KNOWN_FAIL` | Under 50 ppm of bit errors it completes 103 to 133 transactions per direction in its 10,000 cycles, against its floor of 200, where the testbench of the release before completes 514 to 557 on seeds 143 to 148. The design of the release before fails the same way once only this release's PHY-model change is added (the count of corrupted flits per direction, which changes no word on the wire), so the cause lies in the testbench, and how it shifts the traffic models' random draws was not found. Every transaction that completes is checked OKAY with its data. | Not known to be a design fault. The cause was not found. |
 | A register retrain on one die lets the peer's flagged beats arrive late | A register retrain closes acceptance on the die that asked for it only. The peer keeps accepting flagged beats, and those in flight at the link drop are resent after the link-up and delivered late, counted in `CNT_LATE` (`det_x16` counts 4,470 of 41,091 reverse beats). The specification allows this, but use case one asks for every latency equal to N. Closing both dies before training (a sideband notice and a drain on each side) is not built. Found in the review of the shorter path (D1). | No. Every beat is delivered once and in order, some late and counted. |
 | A flit packed at a narrow width can delay a flagged beat after a warm retrain to a wider width | A flit over the new width's message cap survives the retrain, and its pacing holds the choice that the acceptance window counted on, so a beat accepted for it can launch four cycles late and reach `m_axis` up to three cycles after its due time. Found by reasoning in the review of the shorter path (D2), no test makes the case. | No. The beat is late, not lost. |
 | `DET_N` of 24 needs a well-matched link at x16 | The trained minimum is D + r + 17 at x16. On a one-cycle wire it is 24 when the latest lane has at most 64 UI of skew (`det_min_low_x16`), but 25 with 96 UI, and `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI. The stage budget in the microarchitecture document lists what could still be merged. | No. A refused `DET_N` keeps its old value. |
