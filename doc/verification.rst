@@ -1217,9 +1217,8 @@ listed miss that is met again fails it, so that the list only shrinks.
 Figures
 ~~~~~~~
 
-These are the figures of ``make coverage`` on the 106 top-level and 46 unit runs of this release. Every module
-reaches 90% of its lines and of its branches except ``ag_det_bound``, whose one branch missed is the saturation
-of ``TRAINED_MIN`` (see the README's known issues). ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
+These are the figures of ``make coverage`` on the 114 top-level and 51 unit runs of ``bash .ci/run`` at
+commit 4abe0e2. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
 because they hold only instances, plain assignments and functions of constants, and the only counters of the
 two CRC modules are in the excluded functions.
 
@@ -1232,7 +1231,7 @@ two CRC modules are in the excluded functions.
      - Branches
      - Excluded points
    * - ``ag_arb``
-     - 100.0% (29 of 29)
+     - 100.0% (30 of 30)
      - 100.0% (34 of 34)
      - 0
    * - ``ag_axi_mgr``
@@ -1246,7 +1245,7 @@ two CRC modules are in the excluded functions.
    * - ``ag_axi_track``
      - 100.0% (24 of 24)
      - 100.0% (24 of 24)
-     - 0
+     - 10
    * - ``ag_coh_class``
      - 100.0% (9 of 9)
      - 100.0% (12 of 12)
@@ -1260,7 +1259,7 @@ two CRC modules are in the excluded functions.
      - none
      - 0
    * - ``ag_credit_rx``
-     - 100.0% (25 of 25)
+     - 100.0% (24 of 24)
      - 96.4% (27 of 28)
      - 4
    * - ``ag_credit_tx``
@@ -1269,39 +1268,39 @@ two CRC modules are in the excluded functions.
      - 2
    * - ``ag_det_bound``
      - 100.0% (8 of 8)
-     - 88.9% (8 of 9)
-     - 12
+     - 100.0% (9 of 9)
+     - 30
    * - ``ag_flit``
      - 100.0% (4 of 4)
      - 100.0% (7 of 7)
      - 0
    * - ``ag_flit_extract``
      - 100.0% (19 of 19)
-     - 100.0% (19 of 19)
+     - 100.0% (25 of 25)
      - 0
    * - ``ag_flit_pack``
-     - 100.0% (31 of 31)
-     - 100.0% (45 of 45)
+     - 100.0% (34 of 34)
+     - 100.0% (47 of 47)
      - 0
    * - ``ag_flit_recv``
-     - 100.0% (70 of 70)
-     - 100.0% (85 of 85)
+     - 98.7% (74 of 75)
+     - 98.9% (89 of 90)
      - 0
    * - ``ag_flit_send``
-     - 100.0% (77 of 77)
-     - 100.0% (83 of 83)
-     - 0
+     - 96.5% (83 of 86)
+     - 96.7% (88 of 91)
+     - 15
    * - ``ag_lane``
      - 100.0% (22 of 22)
-     - 100.0% (24 of 24)
+     - 100.0% (26 of 26)
      - 0
    * - ``ag_lane_deskew``
-     - 100.0% (38 of 38)
-     - 100.0% (33 of 33)
+     - 100.0% (39 of 39)
+     - 100.0% (35 of 35)
      - 0
    * - ``ag_lane_destripe``
-     - 100.0% (52 of 52)
-     - 97.8% (45 of 46)
+     - 100.0% (55 of 55)
+     - 97.9% (47 of 48)
      - 0
    * - ``ag_lane_rx``
      - 97.1% (33 of 34)
@@ -1332,12 +1331,12 @@ two CRC modules are in the excluded functions.
      - 100.0% (6 of 6)
      - 0
    * - ``ag_regs``
-     - 95.3% (123 of 129)
-     - 94.2% (130 of 138)
+     - 95.5% (128 of 134)
+     - 94.5% (138 of 146)
      - 0
    * - ``ag_replay``
-     - 100.0% (47 of 47)
-     - 100.0% (58 of 58)
+     - 100.0% (50 of 50)
+     - 100.0% (60 of 60)
      - 0
    * - ``ag_replay_rx``
      - 100.0% (11 of 11)
@@ -1350,7 +1349,7 @@ two CRC modules are in the excluded functions.
    * - ``ag_rxbuf``
      - 100.0% (38 of 38)
      - 100.0% (40 of 40)
-     - 2
+     - 19
    * - ``ag_scrambler``
      - 100.0% (7 of 7)
      - 100.0% (5 of 5)
@@ -1373,7 +1372,7 @@ two CRC modules are in the excluded functions.
      - 0
    * - ``ag_time_release``
      - 100.0% (16 of 16)
-     - 100.0% (25 of 25)
+     - 100.0% (27 of 27)
      - 0
    * - ``ag_time_sync``
      - 100.0% (39 of 39)
@@ -1384,8 +1383,8 @@ two CRC modules are in the excluded functions.
      - 100.0% (2 of 2)
      - 0
    * - ``ag_train``
-     - 97.0% (96 of 99)
-     - 95.8% (138 of 144)
+     - 96.0% (96 of 100)
+     - 94.5% (137 of 145)
      - 0
    * - ``ag_train_err``
      - 100.0% (17 of 17)
@@ -1406,11 +1405,11 @@ two CRC modules are in the excluded functions.
    * - ``ag_wrr``
      - 100.0% (13 of 13)
      - 93.3% (14 of 15)
-     - 0
+     - 7
    * - whole design
-     - 99.0% (1114 of 1125)
-     - 98.1% (1303 of 1328)
-     - 46
+     - 98.6% (1139 of 1155)
+     - 97.8% (1338 of 1368)
+     - 113
 
 
 Counting lines and branches

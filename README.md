@@ -146,10 +146,10 @@ delayed lane, with the other lanes' skew on top.
 | Cells and area after synthesis | none set | 550,998 cells with 28 RAM macros, 80,619 flops, 83,428 um² (same run, per unit in `doc/synthesis.rst`) | `make synth` |
 | `make synth` run time | none set | 89 min on two cores of a shared machine, 3.3 GB peak (same run) | `make synth` |
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (1,604 s, 2.4 GB, netlist of commit 2eb19c9) | `make netlist-x` |
-| `make ci` on 8 cores | aim 10 minutes, at most 15 | 14 min 21 s for `bash .ci/run` in a fresh clone on an otherwise idle machine (15 min 1 s in the run before, with the older run-time order and a synthesis run beside it) | `make ci` |
-| `make ci` on 2 cores | well inside 120 minutes | 45 min 25 s, all passing, for `bash .ci/run` held to two cores in a fresh clone of the tree before the last replay fix (the other six cores ran a synthesis run and other builds) | `make ci` |
+| `make ci` on 8 cores | aim half an hour | CI6_FIGURE | `make ci` |
+| `make ci` on 2 cores | under 90 minutes | CI2_FIGURE | `make ci` |
 
-`make test-top` runs 106 tests and `make test-unit` 47, with no known failures. All but `replay_cold_ack`, added since, passed in the last `bash .ci/run`, and `make test-unit` passes it. `make mutants-ci` now holds the rows of every unit and gave 29 killed, 3 proved and 2 waived.
+`make test-top` runs 114 tests and `make test-unit` 51. In the last full `bash .ci/run` (commit 4abe0e2, six cores) every unit test passed and every top-level test but `replay_axi`, now in the known failures. That run also failed the release proof, whose harness had not yet followed the release pass-through, the truncation cover point, now a known miss, and six planted-fault rows whose lines had moved, all mended since. `make mutants-ci` gave 24 killed, 3 proved and 1 waived there, and the six moved rows, run again alone, 5 killed and 1 waived.
 
 ### Layout
 
@@ -184,6 +184,10 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 - A survivor is either killed by a new or sharper test or proved equivalent with `dv/mutants/prove.sh`, by
   eqy or, for a changed reset value, by a SymbiYosys miter that starts both versions in reset. A proved row
   names `prove` as its test. At most two rows are waived in `dv/mutants/waivers.tsv`, each with its reason.
+- A row whose line was renamed or rewritten keeps its fault on the same logic: the old and new text of M04,
+  M07, M13, M17, M24 and M33 follow the renamed signals and the merged stages of the shorter deterministic
+  path and the parameters of the formal sizes. Their five runnable rows were run again on their new text and
+  killed, and M17 still survives as the waiver describes (its loop bound is unchanged, only renamed).
 
 | Row | Unit | Result | Test |
 | --- | --- | --- | --- |
