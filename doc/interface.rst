@@ -51,7 +51,8 @@ which both are high, and valid never waits for ready).
    * - ``time_o``
      - out
      - 64
-     - time counter, zero in reset and one higher in every cycle after the internal reset is released
+     - time counter, zero in reset and until the third rising edge of ``clk_i`` after ``rst_ni`` rises (when
+       ``pready_o`` rises), and one higher at every edge from then on
 
 .. list-table:: Lanes and sideband
    :header-rows: 1
@@ -1332,10 +1333,10 @@ Deterministic latency and time
 Time counter
 ~~~~~~~~~~~~
 
-``time_o`` counts ``clk_i`` cycles. It is zero in reset and one higher in every cycle after the internal reset
-is released, except when a slave steps it after a sync. A step adds the die's computed offset once, so from
-that cycle on the counter reads its old count plus the offset. Every compare of a due time uses bits 31:0 of
-``time_o``.
+``time_o`` counts ``clk_i`` cycles. It is zero in reset and until the third rising edge of ``clk_i`` after
+``rst_ni`` rises (when ``pready_o`` rises), and one higher at every edge from then on, except when a slave
+steps it after a sync. A step adds the die's computed offset once, so from that cycle on the counter reads its
+old count plus the offset. Every compare of a due time uses bits 31:0 of ``time_o``.
 
 One die is time master (``CTRL.time_master``). Exactly one of the two dies must be set as master for time sync
 to run. A die that is not master is the slave. The master sends a sync after every rise of ``STATUS.up`` and
