@@ -1697,7 +1697,7 @@ Control and status
      -
      - RO
      - 0
-     - One bit per physical lane used to receive.
+     - One bit per physical lane of this die's ``lane_rx_i`` used to receive.
    * - 0x010
      - RTT
      - 15:0
