@@ -1181,7 +1181,8 @@ Subordinate port:
 * An AW or AR is accepted only while a tracker of its direction is free. There are 32 read trackers and 32
   write trackers. A read holds its tracker from its AR transfer until its last R beat first appears on
   ``s_axi_rvalid_o``. A write holds its tracker from its AW transfer until its B first appears on
-  ``s_axi_bvalid_o``. At the limit the ready stays low, and a request is never refused or answered early.
+  ``s_axi_bvalid_o``. A tracker freed in a cycle can take a new AR or AW in that cycle. At the limit the ready
+  stays low, and a request is never refused or answered early.
 * A W beat is accepted only when it is owed, that is when some accepted AW has not yet had all its beats
   accepted. A W beat that arrives ahead of its AW waits with ``s_axi_wready_o`` low. W beats belong to writes
   in AW acceptance order. The manager must give WLAST on beat ``len + 1`` and on no other beat. The bridge
