@@ -528,7 +528,8 @@ What the lanes carry depends on the training state:
   then flits without a gap. The word after a flit-mode marker is always the first word of a flit.
 
 Markers with the flit-mode bit set go out only immediately before the first word of a flit, at the first flit
-boundary once at least ``AM_INTERVAL`` cycles, not counting nak words, have passed since the previous marker.
+boundary once at least ``AM_INTERVAL`` cycles, counting the marker's own cycle and not counting nak words,
+have passed since the previous marker.
 A nak word may go out between any two words, except directly after a marker. Each control word delays the flit
 stream by one cycle.
 
@@ -1795,7 +1796,8 @@ To keep a training or a window whole, software should change them while the link
      -
      - RW
      - 4096
-     - Least number of word cycles, nak words not counted, between flit-mode markers.
+     - Least number of word cycles from a flit-mode marker to the next, counting the earlier marker's own
+       cycle and not counting nak words.
    * - 0x034
      - PATTERN_WORDS
      - 15:0
