@@ -1102,8 +1102,8 @@ A reset of die A is a cold link-up for die B. It loses these transfers and no ot
      - the transfers A had acknowledged but not delivered on its ports when its reset began
      - not counted
 
-An acknowledgement counts here when it reached B before the cold link-up, in a nak word or in a good flit that
-A sent before its reset.
+An acknowledgement counts here when it reached B before the cold link-up, in a nak word, in a good flit that A
+sent before its reset, or as the expected sequence of a link-up message of A on which B linked up warm.
 B takes the acks of every good flit that A sent whole before its reset, whatever the sideband delay, because
 its receive lanes keep taking flits for a while after it leaves up (see Lanes).
 The counters follow this rule, so a transfer that A delivered but had not yet acknowledged to B is counted
