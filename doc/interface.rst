@@ -2000,9 +2000,11 @@ class and kind. Every field is zero after reset. A cold link-up loads them from 
 pool fields take the peer's pools. From then on every credit taken lowers ``free`` of its class and kind by
 one when it comes from the reservation, or raises ``shared`` and lowers the pool field of its kind when it is
 a shared one. A credit return raises the pool and lowers ``shared`` first, and raises ``free`` after. A warm
-retrain does not load the mirror. With no message in flight and every message read out of the peer's stores,
-``free`` equals the peer's ``HEAD_ACTIVEc`` or ``DATA_ACTIVEc`` reservation, ``shared`` is zero and the pool
-fields equal the peer's ``POOL_ACTIVE``.
+retrain does not load the mirror. In deterministic mode the die holds up to four stream credits of each kind
+ahead for flagged beats, reserved ones first, and the mirror counts them as taken until the die has left the
+mode and no flagged beat is left. With no message in flight, no stream credit held ahead and every message
+read out of the peer's stores, ``free`` equals the peer's ``HEAD_ACTIVEc`` or ``DATA_ACTIVEc`` reservation,
+``shared`` is zero and the pool fields equal the peer's ``POOL_ACTIVE``.
 
 .. list-table::
    :header-rows: 1
