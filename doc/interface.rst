@@ -1427,8 +1427,8 @@ deterministic mode, ``STATUS.synced`` is set and none of these closures holds:
 * A register retrain of either die closes acceptance until the link drops (see Register retrain).
 * While ``DET_N`` is below ``TRAINED_MIN`` acceptance stays closed, until a write of ``DET_N`` is accepted.
 
-The delayed retrain fires ``DET_N`` cycles after the request whatever happens meanwhile, and it is never
-carried to a later link-up. In deterministic mode every ``CTRL.retrain`` is delayed this way, also one written
+The delayed retrain fires as set out under Register retrain, and it is never carried to a later link-up.
+In deterministic mode every ``CTRL.retrain`` is delayed this way, also one written
 while the link is not up. When the request fires, it acts as a ``CTRL.retrain`` written in the state the link
 is then in. If a retrain of the peer, an error threshold or the end of the peer's words took the link down
 during the wait, the request restarts the training under way without counting a failure, or ends a back-off.
