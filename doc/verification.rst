@@ -1463,8 +1463,8 @@ Where the contracts leave a cycle open, the benches take the reading below.
   one more. If the marker cycle is meant as the accepting cycle whose ready is withheld, the lead would have to
   be ``width_cycles + 2``.
 * Nak words do not count towards the marker interval: a flit-mode marker comes at the first flit start at
-  which at least ``am_interval_i`` cycles without nak words have passed, and no flit starts later than that
-  without one.
+  which at least ``am_interval_i`` cycles, counting the previous marker's own cycle and not counting nak
+  words, have passed, and no flit starts later than that without one.
 * The first beat of a flit follows ``rx_flit_arrive_o`` by a fixed number of cycles plus one for each nak word
   inside that beat.
 * A flipped flit-mode bit is not a wrong marker (the contract lists code, lane and count), so the link model
