@@ -835,7 +835,8 @@ the echo with the expected tag gives:
 * flit round trip = lane round trip + 2 x (W + 2), shown in ``RTT`` bits 15:0, where W is the flit time of 4,
   8 or 16 cycles at x16, x8 or x4 and 2 is the receive CRC check after the last beat.
 
-Both register fields saturate at 65535. The die moves to link-up with its first measurement. As set out
+Both register fields saturate at 65535. The die moves to link-up with its first measurement. It may still send
+one more ping, with the next tag, after its first echo, and it ignores the echo of that ping. As set out
 under Link messages, the lane round trip runs from the launch of a flit to its arrival stage in both
 directions.
 
