@@ -162,8 +162,15 @@ PNR_PICK_1 := 625
 PNR_PICK_2 := 1250
 PNR_PICK_3 := 1875
 PNR_PICK_4 := 2500
+
+# The kept-slot window closes a second loop in the same cycle. The flagged beat's kept pick leaves ag_arb at
+# PICK_2, the packer's free kept slots leave ag_flit_pack at KEPT_1, and the window compare of ag_flit, which is
+# in no cut, has until KEPT_2 to reach ag_stream, whose registered ready takes the rest of the cycle. The
+# compare's share is timed on the whole design by make synth (kept_window).
+PNR_KEPT_1 := 2200
+PNR_KEPT_2 := 2500
 PNR_CHAIN_ag_proto := tx_valid_o:$(PNR_PICK_1) tx_msg_o:$(PNR_PICK_1) tx_ready_i:$(PNR_PICK_4)
-PNR_CHAIN_ag_stream := $(PNR_CHAIN_ag_proto)
+PNR_CHAIN_ag_stream := $(PNR_CHAIN_ag_proto) det_slot_i:$(PNR_KEPT_2)
 PNR_CHAIN_ag_coh_class := queue_valid_o:$(PNR_PICK_1) queue_msg_o:$(PNR_PICK_1) queue_ready_i:$(PNR_PICK_4)
 PNR_CHAIN_ag_axi_mgr := r_valid_o:$(PNR_PICK_1) r_msg_o:$(PNR_PICK_1) b_valid_o:$(PNR_PICK_1) \
 	b_msg_o:$(PNR_PICK_1) r_ready_i:$(PNR_PICK_4) b_ready_i:$(PNR_PICK_4)
@@ -173,7 +180,7 @@ PNR_CHAIN_ag_axi_sub_o16 := aw_valid_o:$(PNR_PICK_1) aw_msg_o:$(PNR_PICK_1) w_va
 PNR_CHAIN_ag_arb := tx_valid_i:$(PNR_PICK_1) tx_msg_i:$(PNR_PICK_1) pick_valid_o:$(PNR_PICK_2) \
 	pick_msg_o:$(PNR_PICK_2) pick_kept_o:$(PNR_PICK_2) pick_ready_i:$(PNR_PICK_3) tx_ready_o:$(PNR_PICK_4)
 PNR_CHAIN_ag_flit_pack := pick_valid_i:$(PNR_PICK_2) pick_msg_i:$(PNR_PICK_2) pick_kept_i:$(PNR_PICK_2) \
-	pick_ready_o:$(PNR_PICK_3)
+	pick_ready_o:$(PNR_PICK_3) next_free_o:$(PNR_KEPT_1)
 
 pnr_flow = TMPDIR=/tmp MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) PNR_CUT=$(1) PNR_UNIT=$(or $(PNR_MODULE_$(1)),$(1)) \

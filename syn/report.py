@@ -10,6 +10,7 @@ NAMED_PATHS = {
     "apb_trained_min": "APB write data against the trained minimum",
     "pick_handshake": "pick handshake, worst path through pick_ready",
     "pick_loop": "pick handshake from ag_proto through ag_arb and ag_flit back to ag_proto",
+    "kept_window": "kept-slot window from the packer through ag_flit into the stream ready",
     "m_axis_tvalid": "m_axis_tvalid_o through the due-time compare",
 }
 # The loop through ag_proto is gone once the pick handshake is answered from registers. The worst path through

@@ -99,6 +99,7 @@ set named [dict create \
   pick_handshake [list -through [get_nets pick_ready]] \
   pick_loop [list -through [get_nets class_tx_valid*] -through [get_nets pick_ready] \
                -through [get_nets class_tx_ready*]] \
+  kept_window [list -through [get_nets det_slot]] \
   m_axis_tvalid [list -to [get_ports m_axis_tvalid_o]]]
 dict for {label selection} $named {
   named_path $out $label {*}$selection
