@@ -164,11 +164,11 @@ PNR_PICK_3 := 1875
 PNR_PICK_4 := 2500
 
 # The kept-slot window closes a second loop in the same cycle. The flagged beat's kept pick leaves ag_arb at
-# PICK_2, the packer's free kept slots leave ag_flit_pack at KEPT_1, and the window compare of ag_flit, which is
-# in no cut, has until KEPT_2 to reach ag_stream, whose registered ready takes the rest of the cycle. The
-# compare's share is timed on the whole design by make synth (kept_window).
-PNR_KEPT_1 := 2200
-PNR_KEPT_2 := 2500
+# PICK_2 and the packer's free kept slots leave ag_flit_pack at KEPT_1. The window compare of ag_flit, which is
+# in no cut, then has until KEPT_2 to reach ag_stream, whose registered ready takes the rest of the cycle. The
+# assembled path is timed by make synth (kept_window).
+PNR_KEPT_1 := 2400
+PNR_KEPT_2 := 2700
 PNR_CHAIN_ag_proto := tx_valid_o:$(PNR_PICK_1) tx_msg_o:$(PNR_PICK_1) tx_ready_i:$(PNR_PICK_4)
 PNR_CHAIN_ag_stream := $(PNR_CHAIN_ag_proto) det_slot_i:$(PNR_KEPT_2)
 PNR_CHAIN_ag_coh_class := queue_valid_o:$(PNR_PICK_1) queue_msg_o:$(PNR_PICK_1) queue_ready_i:$(PNR_PICK_4)
