@@ -118,6 +118,7 @@ module ag_flit
 
   logic       [    SeqW-1:0]            tx_next_seq;
   logic       [    SeqW-1:0]            tx_idle_seq;
+  logic                                 tx_up;
   logic                                 tx_new_ok;
   logic       [         1:0]            tx_new_stream;
   logic       [         3:0]            tx_new_coh;
@@ -178,7 +179,7 @@ module ag_flit
       .rst_ni            (rst_ni),
       .time_i            (time_i),
       .flit_en_i         (flit_en_i),
-      .up_flag_i         (up_flag_i),
+      .up_flag_i         (tx_up),
       .link_up_i         (link_up_i),
       .width_i           (width_i),
       .pack_count_i      (pack_count),
@@ -266,6 +267,7 @@ module ag_flit
       .nak_timer_i        (nak_timer_i),
       .tx_next_seq_o      (tx_next_seq),
       .tx_idle_seq_o      (tx_idle_seq),
+      .tx_up_o            (tx_up),
       .tx_new_ok_o        (tx_new_ok),
       .tx_new_take_i      (pack_take),
       .tx_new_stream_i    (tx_new_stream),

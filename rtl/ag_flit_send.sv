@@ -6,7 +6,7 @@ module ag_flit_send
     input logic                rst_ni,
     input logic   [StampW-1:0] time_i,
     input logic                flit_en_i,
-    input logic                up_flag_i,
+    input logic                up_flag_i,  // up flag of the flits sent (ag_replay)
     input logic                link_up_i,
     input width_e              width_i,
 
@@ -224,11 +224,11 @@ module ag_flit_send
   assign replay_hdr = flit_hdr_t'(replay_flit_i[8*HdrByte+:32]);
   assign replay_map = slot_map_t'(replay_flit_i[8*SlotMapByte+:32]);
   assign replay_count = head_count(replay_map.slot);
-  assign replay_go = replay_valid_i && link_up_i && (pace_q == '0);
+  assign replay_go = replay_valid_i && link_up_i && up_flag_i && (pace_q == '0);
   // A control flit needs the hold since beat 2 was taken, because a nak word planned after that moves the
   // launch.
   assign ctrl_go = !replay_go && ctrl_pend_q && hold_q && ((delay == '0) || held_at_beat2_q);
-  assign payload_go  = !replay_go && !ctrl_go && link_up_i && tx_new_ok_i &&
+  assign payload_go  = !replay_go && !ctrl_go && link_up_i && up_flag_i && tx_new_ok_i &&
                        ((pack_count_i != '0) || hdr_credit_valid_i) && (pace_q == '0);
   assign pack_take_o = decide && payload_go;
   assign replay_take_o = decide && replay_go;
@@ -255,7 +255,7 @@ module ag_flit_send
   always_comb begin
     next_hdr           = '0;
     next_hdr.seq       = tx_idle_seq_i;
-    next_hdr.ack_kind  = ack_kind_i;
+    next_hdr.ack_kind  = up_flag_i ? ack_kind_i : ACK_NONE;
     next_hdr.ack_seq   = ack_seq_i;
     next_hdr.kind      = FLIT_IDLE;
     next_map           = '0;
@@ -664,6 +664,7 @@ module ag_flit_send
   `AG_ASSERT(WidthSteady, flit_en_i && $past(flit_en_i) |-> $stable(width_i))
   `AG_ASSERT(PayloadOnlyUp, pack_take_o |-> link_up_i)
   `AG_ASSERT(ReplayOnlyUp, replay_take_o |-> link_up_i)
+  `AG_ASSERT(TakeOnlyFlagged, pack_take_o || replay_take_o |-> up_flag_i)
   `AG_ASSERT(OneChoice, !(pack_take_o && replay_take_o))
   `AG_ASSERT(StoreBeforeNextTake, pack_take_o |-> store_left_q <= 3'd1)
   `AG_ASSERT(ControlUnderHold, decide && ctrl_go |-> hold_q)

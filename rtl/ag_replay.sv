@@ -22,6 +22,7 @@ module ag_replay
     // SEND PATH
     output logic      [           SeqWidth-1:0] tx_next_seq_o,
     output logic      [           SeqWidth-1:0] tx_idle_seq_o,
+    output logic                                tx_up_o,          // up flag of the flits sent
     output logic                                tx_new_ok_o,
     input  logic                                tx_new_take_i,
     input  logic      [                    1:0] tx_new_stream_i,
@@ -66,6 +67,7 @@ module ag_replay
 
   // SIGNALS
   logic up_flag_q;
+  logic up_sent_q;
   logic link_event;
 
   logic ev_link_q;  // IN stage, one register per source
@@ -145,6 +147,7 @@ module ag_replay
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       up_flag_q     <= 1'b0;
+      up_sent_q     <= 1'b0;
       ev_link_q     <= 1'b0;
       ev_link_seq_q <= '0;
       ev_nak_q      <= 1'b0;
@@ -154,6 +157,7 @@ module ag_replay
       ev_hdr_seq_q  <= '0;
     end else begin
       up_flag_q     <= up_flag_i;
+      up_sent_q     <= up_flag_i && up_flag_q;
       ev_link_q     <= link_event && !cold_start_i;
       ev_link_seq_q <= peer_expected_seq_i;
       ev_nak_q      <= rx_nak_valid_i && !cold_start_i;
@@ -291,6 +295,11 @@ module ag_replay
   assign cnt_replay_o  = restart_q;
   assign cnt_timeout_o = timeout_q;
   assign retrain_o     = retrain_q;
+
+  // The up flag goes into sent flits, and payload may be chosen, from two cycles after the rise of up_flag_i,
+  // once K has applied the link-up ack to send_q and the stage. Earlier flits would name the old send_q, and
+  // a resent flit staged before the link dropped could still be taken.
+  assign tx_up_o       = up_flag_i && up_sent_q;
 
   // REPLAY BUFFER AND FETCH
   // A store of a numbered flit always completes and takes the port. The fetch of a resent flit waits for it.
@@ -466,6 +475,7 @@ module ag_replay
   `AG_ASSERT(OneTake, !(replay_take_i && tx_new_take_i))
   `AG_ASSERT(NoTakeAtCold, cold_start_i |-> !tx_new_take_i && !replay_take_i)
   `AG_ASSERT(NakWordDownOnlyAcks, ev_nak_q && !up_flag_q |-> !restart)
+  `AG_ASSERT(UpSentAfterLinkAck, tx_up_o |-> !link_event && !ev_link_q)
   `AG_ASSERT(ReadOnlyReplaying, issue |-> SeqWidth'(fetch_seq - oldest_q) < span)
   `AG_ASSERT(TakeAfterFourReads, replay_take_i |-> fetch_ptr_q >= 3'd4)
   `AG_ASSERT(RamOnePort, !(store_valid_i && issue))

@@ -43,6 +43,7 @@ module ag_fv_replay
   // SENDER
   seq_t send_next_seq;
   seq_t send_idle_seq;
+  logic send_up;
   logic send_new_ok;
   logic send_replay_valid;
   logic [FlitBeats-1:0][BeatWidth-1:0] send_replay_flit;
@@ -77,6 +78,7 @@ module ag_fv_replay
       .nak_timer_i        (16'(NakTimer)),
       .tx_next_seq_o      (send_next_seq),
       .tx_idle_seq_o      (send_idle_seq),
+      .tx_up_o            (send_up),
       .tx_new_ok_o        (send_new_ok),
       .tx_new_take_i      (take_new),
       .tx_new_stream_i    (2'd0),
@@ -112,6 +114,7 @@ module ag_fv_replay
   flit_hdr_t a2b_hdr_q;
   tag_t a2b_tag_q;
   seq_t recv_idle_seq;
+  logic recv_up;
   ack_kind_e recv_ack_kind;
   seq_t recv_ack_seq;
   seq_t recv_expected;
@@ -137,6 +140,7 @@ module ag_fv_replay
       .nak_timer_i        (16'(NakTimer)),
       .tx_next_seq_o      (),
       .tx_idle_seq_o      (recv_idle_seq),
+      .tx_up_o            (recv_up),
       .tx_new_ok_o        (),
       .tx_new_take_i      (1'b0),
       .tx_new_stream_i    (2'd0),
@@ -183,7 +187,8 @@ module ag_fv_replay
 
   // SEND PATH
   // A choice sends a staged resent flit first, else a new flit when one waits and the sender allows it, else
-  // an idle flit with the next sequence to send. A new flit is stored in the four cycles after its take.
+  // an idle flit with the next sequence to send. Payload waits for the up flag of sent flits, and the ack
+  // kind is 0 without it. A new flit is stored in the four cycles after its take.
   logic [2:0] since_send_q;
   logic choose_send;
   tag_t sent_count_q;
@@ -191,13 +196,13 @@ module ag_fv_replay
   tag_t sent_tag;
 
   assign choose_send = (since_send_q >= 3'd3) && (choose_send_i || Steady || (since_send_q == 3'd7));
-  assign take_replay = choose_send && send_replay_valid;
-  assign take_new = choose_send && !send_replay_valid && send_new_ok && new_i;
+  assign take_replay = choose_send && send_up && send_replay_valid;
+  assign take_new = choose_send && send_up && !send_replay_valid && send_new_ok && new_i;
   assign store_valid = (store_left_q != '0);
 
   always_comb begin
     sent_hdr          = '0;
-    sent_hdr.ack_kind = send_ack_kind;
+    sent_hdr.ack_kind = send_up ? send_ack_kind : ACK_NONE;
     sent_hdr.ack_seq  = SeqW'(send_ack_seq);
     sent_hdr.kind     = FLIT_IDLE;
     sent_hdr.seq      = SeqW'(send_idle_seq);
@@ -263,7 +268,7 @@ module ag_fv_replay
 
   always_comb begin
     recv_hdr          = '0;
-    recv_hdr.ack_kind = recv_ack_kind;
+    recv_hdr.ack_kind = recv_up ? recv_ack_kind : ACK_NONE;
     recv_hdr.ack_seq  = SeqW'(recv_ack_seq);
     recv_hdr.kind     = FLIT_IDLE;
     recv_hdr.seq      = SeqW'(recv_idle_seq);
@@ -402,7 +407,8 @@ module ag_fv_replay
     inv_ok &= (32'(u_recv.u_rx.timer_q) <= NakTimer);
 
     // sequence state
-    inv_ok &= !settled_q || (u_send.up_flag_q && !u_send.ev_link_q);
+    inv_ok &= !settled_q || (u_send.up_flag_q && u_send.up_sent_q && !u_send.ev_link_q);
+    inv_ok &= !settled_q || (u_recv.up_flag_q && u_recv.up_sent_q && !u_recv.ev_link_q);
     inv_ok &= (span <= seq_t'(Window));
     inv_ok &= (seq_t'(send_seq - oldest_seq) <= span);
     inv_ok &= (seq_t'(recv_expected - oldest_seq) <= span);

@@ -20,7 +20,7 @@ UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:1
 UNIT_REPLAY_TESTS := replay:nak:201 replay:stale:202 replay:timeout:203 replay:window:204 replay:wrap:205 \
   replay:receive:206 replay:outside:212 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 \
   replay:random:211 replay:timeout_header:213 replay:back_to_back:214 \
-  replay:nak_after_down:215 replay:cold_ack:216
+  replay:nak_after_down:215 replay:cold_ack:216 replay:linkup_restart:217
 UNIT_RELEASE_TESTS := release:tight:401 release:tight:402 release:wait:403 release:burst:404 release:mix:405 \
   release:late:406 release:stall:407 release:reliable:408
 UNIT_DETBOUND_TESTS := detbound:saturate:451

@@ -36,6 +36,7 @@ module mutant_proof
   typedef struct packed {
     logic [SeqW-1:0]  tx_next_seq;
     logic [SeqW-1:0]  tx_idle_seq;
+    logic             tx_up;
     logic             tx_new_ok;
     logic             replay_valid;
     logic [1:0]       ack_kind;
@@ -68,6 +69,7 @@ module mutant_proof
       .nak_timer_i        (nak_timer_i),
       .tx_next_seq_o      (gold_out.tx_next_seq),
       .tx_idle_seq_o      (gold_out.tx_idle_seq),
+      .tx_up_o            (gold_out.tx_up),
       .tx_new_ok_o        (gold_out.tx_new_ok),
       .tx_new_take_i      (tx_new_take_i),
       .tx_new_stream_i    (tx_new_stream_i),
@@ -111,6 +113,7 @@ module mutant_proof
       .nak_timer_i        (nak_timer_i),
       .tx_next_seq_o      (fault_out.tx_next_seq),
       .tx_idle_seq_o      (fault_out.tx_idle_seq),
+      .tx_up_o            (fault_out.tx_up),
       .tx_new_ok_o        (fault_out.tx_new_ok),
       .tx_new_take_i      (tx_new_take_i),
       .tx_new_stream_i    (tx_new_stream_i),
@@ -172,10 +175,10 @@ module mutant_proof
   // Apart from the fault's own flop, the copies differ only in stage beat 0, and only until the fetch that
   // follows every reset has rewritten it.
   always_comb begin
-    assert ({gold.up_flag_q, gold.ev_link_q, gold.ev_link_seq_q, gold.ev_nak_q, gold.ev_nak_seq_q, gold.ev_hdr_q,
-             gold.ev_hdr_nak_q, gold.ev_hdr_seq_q} ==
-            {fault.up_flag_q, fault.ev_link_q, fault.ev_link_seq_q, fault.ev_nak_q, fault.ev_nak_seq_q,
-             fault.ev_hdr_q, fault.ev_hdr_nak_q, fault.ev_hdr_seq_q});
+    assert ({gold.up_flag_q, gold.up_sent_q, gold.ev_link_q, gold.ev_link_seq_q, gold.ev_nak_q, gold.ev_nak_seq_q,
+             gold.ev_hdr_q, gold.ev_hdr_nak_q, gold.ev_hdr_seq_q} ==
+            {fault.up_flag_q, fault.up_sent_q, fault.ev_link_q, fault.ev_link_seq_q, fault.ev_nak_q,
+             fault.ev_nak_seq_q, fault.ev_hdr_q, fault.ev_hdr_nak_q, fault.ev_hdr_seq_q});
     assert ({gold.next_q, gold.oldest_q, gold.send_q, gold.from_q, gold.guard_q, gold.timer_q, gold.restarts_q,
              gold.restart_q, gold.timeout_q, gold.retrain_q, gold.expire_q} ==
             {fault.next_q, fault.oldest_q, fault.send_q, fault.from_q, fault.guard_q, fault.timer_q,

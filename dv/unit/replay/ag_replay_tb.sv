@@ -22,6 +22,7 @@ module ag_replay_tb;
   logic [15:0]      nak_timer_i;
   logic [SeqW-1:0]  tx_next_seq_o;
   logic [SeqW-1:0]  tx_idle_seq_o;
+  logic             tx_up_o;
   logic             tx_new_ok_o;
   logic             tx_new_take_i;
   logic [1:0]       tx_new_stream_i;
@@ -63,6 +64,7 @@ module ag_replay_tb;
     .nak_timer_i        (nak_timer_i),
     .tx_next_seq_o      (tx_next_seq_o),
     .tx_idle_seq_o      (tx_idle_seq_o),
+    .tx_up_o            (tx_up_o),
     .tx_new_ok_o        (tx_new_ok_o),
     .tx_new_take_i      (tx_new_take_i),
     .tx_new_stream_i    (tx_new_stream_i),
@@ -124,8 +126,9 @@ module ag_replay_tb;
   endfunction
 
   // SEND PATH STAND-IN
-  // A flit is chosen every period cycles: a staged resent flit first, else a new flit when allowed. A new
-  // flit is stored beat by beat in the four cycles after its take.
+  // A flit is chosen every period cycles: a staged resent flit first, else a new flit when allowed, and
+  // either only while the link is up and tx_up_o is set. A new flit is stored beat by beat in the four
+  // cycles after its take.
   int unsigned period;
   bit send_en;
   bit new_en;
@@ -146,6 +149,8 @@ module ag_replay_tb;
   int unsigned replay_takes;
   longint unsigned replay_take_at[$];
   logic [SeqW-1:0] replay_take_seq[$];
+  longint unsigned new_take_at[$];
+  logic [SeqW-1:0] new_take_seq[$];
   longint unsigned staged_at[$];
   bit staged_q;
 
@@ -180,6 +185,7 @@ module ag_replay_tb;
 
   always @(negedge clk_i) begin
     logic [SeqW-1:0] seq;
+    bit payload_ok;
     cycle++;
     for (int i = 7; i > 0; i--) oldest_hist[i] = oldest_hist[i-1];
     oldest_hist[0] = model_oldest;
@@ -222,7 +228,8 @@ module ag_replay_tb;
         choice_wait--;
       end else begin
         choice_wait = period - 1;
-        if (replay_valid_o) begin
+        payload_ok = link_up_i && tx_up_o;
+        if (payload_ok && replay_valid_o) begin
           replay_take_i = 1'b1;
           seq = replay_flit_o[SeqW-1:0];
           replay_takes++;
@@ -234,7 +241,7 @@ module ag_replay_tb;
             fail($sformatf("resent flit %0d differs from the stored one", seq));
           if (!recently_unacked(seq, 0))
             fail($sformatf("resent flit %0d is not unacked (oldest %0d, next %0d)", seq, model_oldest, model_next));
-        end else if (tx_new_ok_o && new_en && store_left == 0) begin
+        end else if (payload_ok && tx_new_ok_o && new_en && store_left == 0) begin
           if (tx_next_seq_o != model_next)
             fail($sformatf("next sequence %0d, %0d new flits taken make it %0d", tx_next_seq_o, new_takes,
                            model_next));
@@ -252,6 +259,8 @@ module ag_replay_tb;
           store_left = 4;
           model_next = seq + 1'b1;
           new_takes++;
+          new_take_at.push_back(cycle);
+          new_take_seq.push_back(seq);
         end
       end
     end
@@ -1221,6 +1230,143 @@ module ag_replay_tb;
     figures = $sformatf("dropped %s, %s, %s, %s", counts[0], counts[1], counts[2], counts[3]);
   endtask
 
+  // LINK-UP RESTART
+  // The up flag of sent flits must rise exactly two cycles after up_flag_i and stay up. Until the first flit
+  // is taken, every cycle with it set must show the sequence the peer expects as the idle sequence and as
+  // any staged flit, and the first flit taken, resent or new, must be that one. The peer is up already, so
+  // the link is up from the cycle after up_flag_i. The rise comes offset cycles before a stand-in choice.
+  task automatic watch_linkup(input logic [SeqW-1:0] want, input int unsigned offset, input string what);
+    int unsigned replay_seen;
+    int unsigned new_seen;
+    int up_after;
+    bit taken;
+    logic [SeqW-1:0] first;
+    peer_expected_seq_i = want;
+    do begin
+      @(negedge clk_i);
+      #1;
+    end while (choice_wait != (offset + period - 1) % period);
+    up_flag_i = 1'b1;
+    replay_seen = replay_take_at.size();
+    new_seen = new_take_at.size();
+    up_after = -1;
+    taken = 0;
+    first = '0;
+    for (int c = 0; c < 400 && !taken; c++) begin
+      if (c == 1) link_up_i = 1'b1;
+      #1;
+      if (tx_up_o && up_after < 0) up_after = c;
+      if (!tx_up_o && up_after >= 0) fail($sformatf("%s: tx_up_o fell %0d cycles after the up flag", what, c));
+      if (tx_up_o && tx_idle_seq_o != want)
+        fail($sformatf("%s: %0d cycles after the up flag the idle sequence is %0d, the peer expects %0d", what, c,
+                       tx_idle_seq_o, want));
+      if (tx_up_o && replay_valid_o && replay_flit_o[SeqW-1:0] != want)
+        fail($sformatf("%s: %0d cycles after the up flag flit %0d is staged, the peer expects %0d", what, c,
+                       replay_flit_o[SeqW-1:0], want));
+      if (replay_take_at.size() > replay_seen) begin
+        taken = 1;
+        first = replay_take_seq[replay_seen];
+      end else if (new_take_at.size() > new_seen) begin
+        taken = 1;
+        first = new_take_seq[new_seen];
+      end
+      @(negedge clk_i);
+      #1;
+    end
+    if (up_after != 2) fail($sformatf("%s: tx_up_o rose %0d cycles after the up flag, 2 wanted", what, up_after));
+    if (!taken) fail($sformatf("%s: no flit taken after the link-up", what));
+    else if (first != want) fail($sformatf("%s: first flit after the link-up %0d, the peer expects %0d", what, first,
+                                           want));
+  endtask
+
+  // twenty flits sent and four acked
+  task automatic sent_and_acked();
+    reset_dut();
+    link_up();
+    send_en = 1;
+    new_en = 1;
+    wait_takes(20, 400);
+    new_en = 0;
+    tick(20);
+    peer_header(ACK_ACK, model_oldest + 8'd4);
+    tick(6);
+  endtask
+
+  task automatic test_linkup_restart();
+    longint unsigned sent;
+    logic [SeqW-1:0] from;
+    logic [SeqW-1:0] want;
+    int unsigned resent_runs;
+    resent_runs = 0;
+
+    // The link drops during a replay, with the next resent flit staged, and the link-up names the start of
+    // that replay. A flit every 8 cycles leaves the staged flit waiting.
+    for (int offset = 0; offset < 4; offset++) begin
+      period = 8;
+      sent_and_acked();
+      from = model_oldest;
+      nak_word(from);
+      wait_replay_of(from + 8'd2, 200);
+      sent = cycle;
+      while (!(replay_valid_o && replay_flit_o[SeqW-1:0] == from + 8'd3) && cycle - sent < 40) tick(1);
+      if (!replay_valid_o || count_resent(sent, from + 8'd3) != 0) fail("flit 3 after the nak not staged and waiting");
+      up_flag_i = 1'b0;
+      link_up_i = 1'b0;
+      tick(30);
+      sent = cycle;
+      watch_linkup(from, offset, $sformatf("replay cut, choice %0d cycles after the up flag", offset));
+      wait_replay_of(model_next - 8'd1, 400);
+      if (!resent_in_order(sent, from, model_next - 8'd1))
+        fail($sformatf("link-up naming %0d during a replay resent %s", from, resent_after(sent)));
+      else resent_runs++;
+      ack_all();
+    end
+
+    // unacked flits and no replay, the link-up names a flit inside the window
+    for (int offset = 0; offset < 4; offset++) begin
+      period = 4;
+      sent_and_acked();
+      up_flag_i = 1'b0;
+      link_up_i = 1'b0;
+      tick(30);
+      want = model_oldest + 8'd3;
+      ack_model(want);
+      sent = cycle;
+      watch_linkup(want, offset, $sformatf("link-up inside the window, choice %0d cycles after the up flag", offset));
+      wait_replay_of(model_next - 8'd1, 400);
+      if (!resent_in_order(sent, want, model_next - 8'd1))
+        fail($sformatf("link-up naming %0d resent %s", want, resent_after(sent)));
+      else resent_runs++;
+      ack_all();
+    end
+
+    // the link-up names N, and new flits wait for the up flag
+    sent_and_acked();
+    up_flag_i = 1'b0;
+    link_up_i = 1'b0;
+    tick(30);
+    want = model_next;
+    ack_model(want);
+    new_en = 1;
+    sent = cycle;
+    watch_linkup(want, 1, "link-up at the next sequence");
+    if (resent_after(sent) != "") fail($sformatf("link-up at the next sequence resent %s", resent_after(sent)));
+    ack_all();
+
+    // cold link-up
+    sent_and_acked();
+    begin
+      int unsigned got_stream;
+      int unsigned got_coh;
+      cold_counts(got_stream, got_coh);
+    end
+    send_en = 1;
+    new_en = 1;
+    watch_linkup(8'd0, 1, "cold link-up");
+    ack_all();
+    figures = $sformatf("link-ups with a resend in order=%0d new=%0d resent=%0d", resent_runs, new_takes, replay_takes);
+  endtask
+
   // times a sequence was taken for resending after a cycle
   function automatic int unsigned count_resent(input longint unsigned from, input logic [SeqW-1:0] seq);
     int unsigned count;
@@ -1305,6 +1451,7 @@ module ag_replay_tb;
       "back_to_back": test_back_to_back();
       "nak_after_down": test_nak_after_down();
       "cold_ack":  test_cold_ack();
+      "linkup_restart": test_linkup_restart();
       default:     fail($sformatf("no test named %s", test_name));
     endcase
     tick(20);
