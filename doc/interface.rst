@@ -215,7 +215,7 @@ otherwise. Slot 7 therefore straddles CRC0.
 
 The slot map (bytes 4 to 7, read as a little-endian 32-bit word) gives two bits per slot, slot ``s`` at bits
 ``2s+1:2s``: 0 empty, 1 head of a message, 2 body of a message. Bit 30 is the up flag (the sender holds the
-peer's link-up message). Bit 31 is zero.
+peer's link-up message and has applied it, see Cold and warm link-up). Bit 31 is zero.
 
 CRC rule. CRC0 is the standard CRC-32 (IEEE 802.3 polynomial, reflected, initial value and final XOR all
 ones) of bytes 0 to 123, stored little-endian in bytes 124 to 127. CRC1 is the same over bytes 128 to 251,
@@ -233,7 +233,7 @@ Flit kinds:
 
 In idle and control flits the sequence field holds the sequence of the next payload flit the sender will
 send, which during a replay is the next replayed one. The ack fields give the receiving side of the sending
-die. The ack kind is 0 while its up flag is clear and otherwise 1 (ack) or 2 (nak), with the ack sequence set
+die. The ack kind is 0 in a flit without the up flag and otherwise 1 (ack) or 2 (nak), with the ack sequence set
 to its expected sequence, the sequence of the next payload flit it will accept. Sequence numbers are 8 bits and
 start from 0 after reset and after every cold link-up. The credit fields of idle and control flits are
 zero. The rules for sequences, acks and naks are given under Replay.
@@ -847,10 +847,13 @@ all nineteen of the peer's messages:
 2. At a cold link-up the die drops its transmit queues, flushes its receive buffer, restarts its sequence
    numbers and loads the peer's credit advertisement, all in one cycle. Traffic in flight is aborted as set
    out for each port below.
-3. In the next cycle, or at once for a warm link-up, the die sets the up flag in the flits it sends and from
-   then on accepts payload flits.
+3. In the next cycle, or at once for a warm link-up, the die sets its up flag and from then on accepts
+   payload flits. The flits it chooses from the second cycle after that carry the up flag, because by then
+   the peer's expected sequence has been applied to its sender (see Replay). Flits chosen in the cycle the
+   up flag is set and the next one do not carry it.
 4. The die commits when a good flit with the up flag arrives while its own up flag is set. It enters up,
-   clears its cold flag and its count of failed trainings, and only now sends payload flits.
+   clears its cold flag and its count of failed trainings, and only now sends payload flits, in flits that
+   carry the up flag.
 
 A warm link-up keeps queues, buffer contents, sequence numbers, the replay buffer and credits. The cold flag
 is set by reset, by
@@ -1027,6 +1030,9 @@ next flit to send moves the replay on to the ack. These events restart transmiss
   which the link was up, the sender restarts from ``O`` and counts a timeout. The timer restarts at every
   change of ``O`` and at every restart.
 * A link-up, where the peer's expected sequence is taken as an ack and, if it differs from ``N``, as a restart.
+  The die's flits carry the up flag only once this ack and restart have been applied, so its first flit with
+  the up flag names the restart sequence and its first payload flit after the link-up is the one the peer
+  expects.
 
 Every restart from a sequence other than ``N`` is counted in ``CNT_REPLAY``. The restarts since ``O`` last
 moved are counted as well, and when this count exceeds ``REPLAY_TIMEOUT.limit`` (unless the limit is 0) the

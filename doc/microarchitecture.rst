@@ -401,9 +401,11 @@ because the link message rule reads ``choice_due`` instead of the take.
 The send path chooses the next flit 2B - 2 cycles after ``ag_lane`` takes beat 2 of the current one, which is
 two cycles before the lane takes beat 0 of the next one, or three with a marker between (B is the beat time
 below). At x16 that is the cycle beat 2 is taken. It chooses a resent flit
-that ``ag_replay`` has staged, when the link is up and pacing allows it, else a waiting control message when
-the nak hold is up, else the packed flit when ``ag_replay`` allows a new flit, the link is up, it holds a
-message or a header credit is waiting, and pacing allows it, else an idle flit. Pacing keeps the next
+that ``ag_replay`` has staged, when the link is up, ``tx_up_o`` of ``ag_replay`` is set and pacing allows it,
+else a waiting control message when the nak hold is up, else the packed flit when ``ag_replay`` allows a new
+flit, the link is up, ``tx_up_o`` is set, it holds a message or a header credit is waiting, and pacing allows
+it, else an idle flit. The up flag of the flit and its ack kind come from ``tx_up_o`` as well, so a flit
+chosen before it rises carries neither. Pacing keeps the next
 payload flit ``m`` cycles away after a flit of ``m`` messages. While ``flit_en_i`` is low the send path
 rebuilds an idle flit every cycle with beat 0 in the output register and CRC0 computed from it, so a start of
 flit is waiting when ``ag_lane`` first raises ready.
@@ -586,6 +588,11 @@ Ports
      - out
      - 8
      - sequence field for idle and control flits, the next flit to send (N unless replaying)
+   * - ``tx_up_o``
+     - out
+     - 1
+     - up flag of the flits sent, set from the second cycle after ``up_flag_i`` rises and cleared with it.
+       Payload flits are chosen only while it is set
    * - ``tx_new_ok_o``
      - out
      - 1
@@ -688,6 +695,14 @@ sequence against O and N as the specification sets out, moves O, and on a restar
 invalidates the staged flit and stops the fetch in progress. ``send_q`` has one writer with this priority: a
 restart, then an ack beyond ``send_q``, then the increment of a take.
 
+The link-up ack is registered in the cycle ``up_flag_i`` rises and applied by K in the next, so ``send_q``
+and the stage are right from the second cycle. Until then ``send_q`` can still name the flit after the last
+one sent, and a resent flit fetched before the link dropped can still be staged. ``tx_up_o`` therefore
+rises in the second cycle, and the send path neither sets the up flag nor chooses payload before it. We
+did not bypass the IN stage for the link-up ack, because ``send_q`` would then still change one cycle after
+the rise and the send path would need the hold anyway. The first flit with the up flag can thus come one
+flit time later than the rise allows, and so can the peer's commit.
+
 The fetch reads the four beats of flit ``send_q`` into a staging register while ``send_q`` differs from N
 and no store is running. It then reads beats 0 and 1 of flit ``send_q + 1``, if that flit is also to be
 resent, into two early registers and waits for the take. At the take the early beats move to the staging
@@ -739,6 +754,8 @@ Latencies
      - 1
    * - replay timer expiry to restart applied
      - 2
+   * - ``up_flag_i`` rise to link-up ack applied and ``tx_up_o`` set
+     - 2
    * - ``cold_start_i`` to the first ``drop_*_o``
      - 2
 
@@ -749,10 +766,10 @@ the lanes within 7 + 3 + 1 + 4 cycles (staging, wait for the choice, marker, cho
 Assertions: N - O at most 32, ``send_q`` within O to N, the RAM never written and read in one cycle, reads
 only of unacked flits while replaying, stores only after a take and in beat order, a take only of a staged
 flit after all four of its reads, one event applied per cycle, no restart from a nak word that arrived with
-the own up flag clear, nak requests only while naking and cancels only
-after a request, E never moved but by an accepted flit or a cold start, a new flit only into a slot whose
-flit is acknowledged, a resent flit carrying the sequence of ``send_q``, and a restart from every replay
-timeout that meets no link-up ack or nak word.
+the own up flag clear, ``tx_up_o`` only after the link-up ack has left K, nak requests only while naking and
+cancels only after a request, E never moved but by an accepted flit or a cold start, a new flit only into a
+slot whose flit is acknowledged, a resent flit carrying the sequence of ``send_q``, and a restart from every
+replay timeout that meets no link-up ack or nak word.
 
 ag_arb and ag_rxbuf
 -------------------

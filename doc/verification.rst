@@ -1223,8 +1223,8 @@ Replay bench
 ~~~~~~~~~~~~
 
 ``dv/unit/replay/ag_replay_tb.sv`` drives one ``ag_replay`` through a stand-in of the send path, which
-chooses a flit every 4, 8 or 16 cycles, a staged resent flit first, and stores each new flit beat by beat in
-the four cycles after its take. In every cycle the stand-in checks that a resent flit was stored, equals its
+chooses a flit every 4, 8 or 16 cycles, a staged resent flit first, takes payload only while the link is up
+and ``tx_up_o`` is set, and stores each new flit beat by beat in the four cycles after its take. In every cycle the stand-in checks that a resent flit was stored, equals its
 stored copy and is unacked, that ``tx_next_seq_o`` follows the new flits taken, that no new flit is allowed
 with 32 unacked, and that the idle sequence lies between O and N. ``replay_timeout_header`` also reads two
 K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to show that the header met the expiry.
@@ -1308,6 +1308,14 @@ K-stage registers of the design (``ev_hdr_q``, ``expire_q``), only to show that 
        9, a header for 11 with a nak word for 6, a nak word for 8 with a header for 5 in the cold start cycle,
        and a header for 12 in that cycle. Each cold start must count exactly the messages from the furthest of
        those acks to flit 13. Without the walk's start at those acks every case counted from flit 3
+   * - ``replay_linkup_restart``
+     - 217
+     - link-ups with the peer already up, so the link is up one cycle after the up flag: four warm ones with
+       the link dropped during a replay from flit 4 while flit 7 is staged and the link-up naming 4, four warm
+       ones without a replay and the link-up naming 7, one naming N and a cold one. The up flag rises 0 to 3
+       cycles before a stand-in choice in the first eight. ``tx_up_o`` must rise exactly two cycles after
+       ``up_flag_i`` and stay up, every cycle with it set and no flit taken yet must show the named sequence as
+       idle sequence and as any staged flit, and the first flit taken must be that one
 
 Stream release bench
 ~~~~~~~~~~~~~~~~~~~~

@@ -499,7 +499,8 @@ end;
 
 -- warm retrain, the lanes drop the flit in progress, the peer's expected sequence restarts transmission
 -- and the RAM writes of a new flit already numbered run to the end while the link trains. The link-up
--- restart sets the guard like any other restart.
+-- restart sets the guard like any other restart. It is applied here in one step, before any pick,
+-- because the send path picks nothing and sends no up flag until the restart has reached the pointer.
 rule "warm retrain"
   true
 ==>
