@@ -183,6 +183,11 @@ The RTL added these choices, which the models leave out:
     oldest unacked flit stays the same.
 16. At a cold start the unacked flits are walked one per cycle to count their stream and coherence
     messages, and no new flit is numbered until the walk ends.
+17. The link-up ack reaches K one cycle after the up flag rises, and ``send_q`` and the stage change in
+    the cycle after that. The send path sets the up flag in its flits and picks payload only from then
+    (``tx_up_o``), so no flagged flit names the old pointer and no resent flit staged before the retrain
+    goes ahead of the restart. The pipeline model applies the link-up restart in one step before any
+    pick, which this hold makes true of the RTL.
 
 Link-up after a die reset
 -------------------------
