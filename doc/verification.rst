@@ -100,9 +100,13 @@ through DPI-C. A die that leaves flit mode may cut its last flit short, so a fli
 only when the lanes go on carrying flits after it. Otherwise it is counted as cut, and its sequence number
 still counts when CRC0 is good. The header, slot map and message heads are then checked against the format rules, payload
 sequence numbers must run without a gap within one flit-mode session, idle and control flits must carry the
-next payload sequence, and a new flit may not carry more messages than its width allows. The packer keeps its
-two images across a warm retrain, so the first two new flits after each warm link-up may carry up to the
-largest cap of the sessions they may have been packed in. The closed image goes first and can be under the
+next payload sequence, and a new flit may not carry more messages than its width allows. At a warm link-up the
+monitor takes the peer's expected sequence from the last link-up message the PHY model handed to the sending
+die. When that sequence lies in the replay window below the next new one, every idle and control flit with
+the up flag must name it until the first payload flit, and that flit must carry it. Whether the link-up was
+warm is judged from the cold bits of the link-up messages of both dies, at the first payload flit or at the
+end of the session. The packer keeps its two images across a warm retrain, so the first two new flits after
+each warm link-up may carry up to the largest cap of the sessions they may have been packed in. The closed image goes first and can be under the
 new cap because its slots are full, while the open one behind it is over. Within those two flits the monitor
 cannot tell an image packed at the old width from one packed over the cap at the new width. The monitor counts
 flit kinds, messages per flit and per class, and the longest run of back-to-back flits at the message cap.
@@ -364,6 +368,17 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - the far die's acks are lost until 32 flits are unacked. New payload stops, idle flits keep flowing, the
        replay timeout resends
      - most unacked, idle flits during the stall, timeouts
+   * - ``linkup_restart_x16``, ``linkup_restart_x8``
+     - 341, 342
+     - wires of 12 cycles A>B and 17 B>A, stream, coherence and AXI traffic. Eight register retrains of either
+       die at a load of 0.8, with the sideband delays set so that either die links up first, then six rounds
+       in which a payload flit A>B is corrupted, die B naks it and one active A>B lane dies up to 30 cycles
+       after the nak word, so die B retrains on CRC errors. The monitor's warm link-up rule judges every
+       link-up and at least one of each direction restarts. ``CNT_NAK`` and the wire show no nak after the
+       register retrains, die A never naks, and every nak word or nak header of die B follows a payload flit
+       corrupted towards it after its last link-up. The width is kept, at least one exit of die A falls in a
+       resend, and the model sees every transfer once and in order
+     - warm link-ups judged and with a restart, exits while resending, relink, counters, traffic
    * - ``mailbox_training``
      - 801
      - both dies send mailbox messages one after another from reset until the link is up, so that messages

@@ -213,6 +213,24 @@ module ag_tb_mon
   longint unsigned ack_at_last;                // first word of the flit that carried it
   bit ack_seen;
 
+  // link-up restart
+  int unsigned up_cold_mark;                   // tb_cold_linkups at the session start
+  bit up_seen;                                 // the up flag has appeared in this session
+  bit up_open;                                 // up flag seen, no payload flit yet
+  bit up_known;                                // a link-up message had reached the die
+  bit up_held;                                 // its sequence lies in the replay window
+  logic [SeqW-1:0] up_expected;                // the peer's expected sequence from it
+  logic [SeqW-1:0] up_next_new;                // next new sequence on the wire at the up flag
+  longint unsigned up_at;                      // first word of the first flit with the up flag
+  int unsigned up_wrong;                       // idle and control flits naming another sequence
+  string up_wrong_text;
+  bit up_payload;
+  logic [SeqW-1:0] up_payload_seq;
+  int unsigned up_payload_flit;
+  int unsigned warm_linkups;                   // warm link-ups judged by the rule
+  int unsigned warm_restarts;                  // of them with the expected sequence behind the next new one
+  longint unsigned up_log[$];                  // first word of the first flit with the up flag, per session
+
   initial begin
     now = 0;
     flit_start = 0;
@@ -244,6 +262,21 @@ module ag_tb_mon
     ack_seq_last = '0;
     ack_at_last = 0;
     ack_seen = 0;
+    up_cold_mark = 0;
+    up_seen = 0;
+    up_open = 0;
+    up_known = 0;
+    up_held = 0;
+    up_expected = '0;
+    up_next_new = '0;
+    up_at = 0;
+    up_wrong = 0;
+    up_wrong_text = "";
+    up_payload = 0;
+    up_payload_seq = '0;
+    up_payload_flit = 0;
+    warm_linkups = 0;
+    warm_restarts = 0;
     for (int i = 0; i < 16; i++) begin
       credit_returns[i] = 0;
       msgs_new[i] = 0;
@@ -489,6 +522,102 @@ module ag_tb_mon
     end
   endfunction
 
+  // LINK-UP RESTART
+  // At a warm link-up the sender takes the peer's expected sequence x from the link-up message as an ack and
+  // restarts from it, so x is the next payload flit to send. Every idle and control flit with the up flag
+  // names x until the first payload flit, which is x. A die sends payload flits only after it commits, and by
+  // then both dies have sent their link-up messages, so whether the link-up was cold is judged at that flit or
+  // when the session ends without one.
+  function automatic void linkup_start();
+    linkup_judge();
+    up_cold_mark = tb_cold_linkups;
+    up_seen = 0;
+    up_open = 0;
+  endfunction
+
+  function automatic void linkup_flit(input flit_hdr_t hdr, input bit up);
+    string kind;
+    if (!up) return;
+    if (!up_seen) begin
+      up_seen = 1;
+      up_open = 1;
+      up_at = flit_start;
+      up_log.push_back(flit_start);
+      up_known = tb_linkup_held[Dir];
+      up_expected = tb_linkup_expected[Dir];
+      up_next_new = new_seq;
+      // x is held for resend when it lies in the replay window below the next new sequence, since the peer
+      // never names one below the oldest unacked flit
+      up_held = new_valid ? seq_behind(up_expected) <= ReplayWindow : up_expected == '0;
+      up_wrong = 0;
+      up_wrong_text = "";
+      up_payload = 0;
+    end
+    if (!up_open) return;
+    if (hdr.kind == FLIT_PAYLOAD) begin
+      up_payload = 1;
+      up_payload_seq = hdr.seq;
+      up_payload_flit = flits;
+      linkup_judge();
+    end else if (hdr.seq != up_expected) begin
+      kind = (hdr.kind == FLIT_IDLE) ? "idle" : "control";
+      if (up_wrong == 0)
+        up_wrong_text = $sformatf("flit %0d, %0d cycles after the first flit with the up flag, is %s with sequence %0d",
+                                  flits, flit_start - up_at, kind, hdr.seq);
+      up_wrong++;
+    end
+  endfunction
+
+  function automatic void linkup_judge();
+    if (!up_open) return;
+    up_open = 0;
+    if (tb_cold_linkups != up_cold_mark || !up_known || !up_held) return;
+    warm_linkups++;
+    if (up_expected != up_next_new) warm_restarts++;
+    if (up_wrong != 0)
+      mon_error($sformatf({"warm link-up on the peer's expected sequence %0d (next new %0d): %0d idle or control ",
+                           "flits with the up flag name another sequence, the first is %s"}, up_expected,
+                          up_next_new, up_wrong, up_wrong_text));
+    if (up_payload && up_payload_seq != up_expected)
+      mon_error($sformatf({"warm link-up on the peer's expected sequence %0d (next new %0d): first payload flit %0d ",
+                           "has sequence %0d"}, up_expected, up_next_new, up_payload_flit, up_payload_seq));
+  endfunction
+
+  // A nak needs a payload flit lost on the way to this die after its last link-up. lost_at holds the first
+  // word times of the payload flits corrupted towards it.
+  function automatic bit nak_provoked(input longint unsigned at, input longint unsigned lost_at[$]);
+    longint unsigned since;
+    bit after_up;
+    since = 0;
+    after_up = 0;
+    foreach (up_log[k])
+      if (up_log[k] <= at) begin
+        since = up_log[k];
+        after_up = 1;
+      end
+    if (!after_up) return 1;
+    foreach (lost_at[j]) if (lost_at[j] > since && lost_at[j] < at) return 1;
+    return 0;
+  endfunction
+
+  function automatic int unsigned naks_unprovoked(input longint unsigned lost_at[$], output string first);
+    int unsigned count;
+    count = 0;
+    first = "";
+    foreach (nak_log[i])
+      if (!nak_provoked(nak_log[i].at, lost_at)) begin
+        if (count == 0) first = $sformatf("nak word for %0d in cycle %0d", nak_log[i].seq, nak_log[i].at);
+        count++;
+      end
+    foreach (nak_header_log[i])
+      if (!nak_provoked(nak_header_log[i].at, lost_at)) begin
+        if (count == 0)
+          first = $sformatf("nak header for %0d in a flit from cycle %0d", nak_header_log[i].seq, nak_header_log[i].at);
+        count++;
+      end
+    return count;
+  endfunction
+
 
   // FLIT CHECKS
   function automatic void check_flit();
@@ -532,6 +661,7 @@ module ag_tb_mon
       void'(start_kind.pop_front());
     end
     map = slot_map_t'(flit[63:32]);
+    linkup_flit(hdr, map.up);
     kinds[hdr.kind]++;
     if (hdr.kind == 2'd3) mon_error($sformatf("flit %0d has kind 3", flits));
     if (hdr.ack_kind == 2'd3) mon_error($sformatf("flit %0d has ack kind 3", flits));
@@ -719,6 +849,7 @@ module ag_tb_mon
     if (mode == MON_FLIT && flit_mode) more_flits();
     else if (mode == MON_FLIT) leave_flit_mode();
     if (flit_mode && mode != MON_FLIT) begin
+      linkup_start();
       replay_session();
       sessions++;
       session_width = rank;

@@ -36,6 +36,7 @@ module ag_tb_phy
 
   bit sb_active;                           // off until the dies have left random state
   localparam int unsigned SbColdBit = 43;  // cold flag of a link-up message, payload bit 35
+  localparam int unsigned SbExpectedLsb = 35;  // expected sequence of a link-up message, payload bits 34:27
 
   // FIGURES
   longint unsigned bit_errors[NumDirs];
@@ -51,6 +52,10 @@ module ag_tb_phy
     now = 0;
     sb_active = 0;
     tb_cold_linkups = 0;
+    for (int d = 0; d < NumDirs; d++) begin
+      tb_linkup_held[d] = 0;
+      tb_linkup_expected[d] = '0;
+    end
     for (int d = 0; d < NumDirs; d++) begin
       wire_delay[d] = 1;
       reverse[d] = 0;
@@ -181,6 +186,15 @@ module ag_tb_phy
   logic [SbW-1:0] sb_msg[NumDirs][$];
   longint unsigned sb_due[NumDirs][$];
 
+  // The wire monitors take the peer's expected sequence from the last link-up message handed to a die. Every
+  // copy sent in one training carries the same sequence, because the die sends no payload flit before it has
+  // linked up and committed.
+  function automatic void note_linkup(input int unsigned die, input logic [SbW-1:0] msg);
+    if (msg[63:60] != SB_LINKUP) return;
+    tb_linkup_held[die] = 1;
+    tb_linkup_expected[die] = msg[SbExpectedLsb+:8];
+  endfunction
+
   assign a_sb_tx_ready_o = 1'b1;
   assign b_sb_tx_ready_o = 1'b1;
 
@@ -221,13 +235,17 @@ module ag_tb_phy
     a_sb_rx_valid_o <= 1'b0;
     b_sb_rx_valid_o <= 1'b0;
     if (sb_msg[1].size() != 0 && sb_due[1][0] <= now) begin
+      data = sb_msg[1].pop_front();
+      note_linkup(0, data);
       a_sb_rx_valid_o <= 1'b1;
-      a_sb_rx_data_o  <= sb_msg[1].pop_front();
+      a_sb_rx_data_o  <= data;
       void'(sb_due[1].pop_front());
     end
     if (sb_msg[0].size() != 0 && sb_due[0][0] <= now) begin
+      data = sb_msg[0].pop_front();
+      note_linkup(1, data);
       b_sb_rx_valid_o <= 1'b1;
-      b_sb_rx_data_o  <= sb_msg[0].pop_front();
+      b_sb_rx_data_o  <= data;
       void'(sb_due[0].pop_front());
     end
   end

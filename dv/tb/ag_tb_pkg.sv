@@ -116,6 +116,8 @@ package ag_tb_pkg;
   // credits returned, by class. The wire monitors keep them and restart them at a cold link-up.
   int unsigned tb_cold_epoch = 0;
   int unsigned tb_cold_linkups;  // link-up messages with the cold bit seen on the sideband
+  bit tb_linkup_held[NumDirs];           // a link-up message has reached the die, by receiving die
+  logic [7:0] tb_linkup_expected[NumDirs];  // expected sequence in the last one
   int unsigned tb_msgs_new[NumDirs][16];
   int unsigned tb_credits_back[NumDirs][16];
 

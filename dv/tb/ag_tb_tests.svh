@@ -476,6 +476,9 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_link_back.svh"
   `include "tests/ag_tb_test_flit_restart.svh"
 
+  // restart at a warm link-up
+  `include "tests/ag_tb_test_linkup_restart.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -555,6 +558,8 @@ class ag_tb_tests;
       "replay_widen":           test_replay_widen();
       "replay_idle":            test_replay_idle();
       "replay_window":          test_replay_window();
+      "linkup_restart_x16":     test_linkup_restart(WIDTH_X16);
+      "linkup_restart_x8":      test_linkup_restart(WIDTH_X8);
 
       // AXI bridge
       "axi_random":      test_axi_random();

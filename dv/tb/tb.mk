@@ -53,6 +53,7 @@ TB_TESTS += replay_hold_x16_short:331 replay_hold_x16_long:332 replay_hold_x8_sh
 TB_TESTS += replay_hold_x8_long:334 replay_hold_x4_short:335 replay_hold_x4_long:336
 TB_TESTS += replay_wrap:321 replay_lane_kill:322 replay_credit:323 replay_retrain:324 replay_widen:325
 TB_TESTS += replay_idle:326 replay_window:327
+TB_TESTS += linkup_restart_x16:341 linkup_restart_x8:342
 
 # AXI bridge
 TB_TESTS += axi_random:111 axi_random:112
