@@ -533,9 +533,10 @@ stream by one cycle.
 
 A receiver takes a cycle as a control cycle when more than half of the active lanes carry the marker or the
 nak code. It is a marker cycle when at least as many lanes carry the marker code as the nak code, and a nak
-cycle otherwise. The sequence of a nak cycle is taken from the lowest active lane whose check byte is the
-inverted sequence, or from logical lane 0 when no lane has a right check byte. A marker cycle restarts the
-descramblers, and a flit-mode marker also restarts flit framing.
+cycle otherwise. A nak cycle names sequence ``x`` when more than half of the active lanes carry ``x`` with the
+inverted ``x`` as check byte, and it is ignored otherwise. A marker cycle is a flit-mode marker when more than
+half of the active lanes carry the marker code with bit 7 set. A marker cycle restarts the descramblers, and a
+flit-mode marker also restarts flit framing.
 
 Lane map. Logical lane ``i`` is sent on the ``i``-th good physical lane of the sender, counting from lane 0,
 and unused physical lanes send zero. The receiver undoes reversal. When the lanes are reversed, physical lane
@@ -955,6 +956,8 @@ counted once as a CRC error (``CNT_CRC`` and the CRC retrain threshold). Such a 
      - marker error on every active lane, then the count starts again
    * - control word corrupted on a minority of lanes
      - still taken as a control word
+   * - nak word whose sequence is not on more than half of the active lanes with a right check byte
+     - ignored, the nak timer and the header naks repeat the sequence
    * - bad sideband CRC, or sideband opcode 0 or 8 to 15
      - message dropped, ``CNT_SB_DROP`` incremented
    * - training message from an earlier attempt

@@ -138,7 +138,8 @@ Receive
        passed straight through
      - e
    * - unmap
-     - logical lanes selected with reversal from the buffer read, marker and nak codes flagged
+     - logical lanes selected with reversal from the buffer read, marker and nak codes flagged, nak check bytes
+       and sequence compares registered
      - e + 1
    * - control and beat
      - majority vote and framing, descrambled words written into the beat register, ``rx_beat_valid_o``,
@@ -184,6 +185,19 @@ holds until the mode leaves align and flit. Marker errors are counted only after
 data and nak cycles and fires after ``max(2 x am_interval_i, 64)`` of them. The floor of 64 keeps short
 intervals at x4, where a flit with its marker takes 17 cycles, from raising false errors.
 
+No field of a control word is taken from a single lane. A marker is a flit-mode marker when more than half of
+the active lanes carry the marker code with bit 7 set. A nak sequence is taken only when more than half of the
+active lanes carry it with a right check byte, and the nak word is dropped otherwise. Such a sequence is always
+on one of the lower half of the active lanes (0 to 7 at x16, 0 to 3 at x8, 0 and 1 at x4), so lanes 0 to 7 are
+the candidates. The unmap stage registers each lane's check and its sequence compare with every candidate (144
+flags). The control stage counts the agreeing lanes of each candidate and ORs the sequences of the winners,
+which can only be one value. The count and select are 26 generic gate levels from the unmap register, fewer
+than the unit's longest path, so the nak word keeps its latency.
+
+The marker's lane and count fields are checked per lane. The deskew start count comes from the lowest lane
+with a marker, but every lane must then start on its own marker with that count, so a wrong count on one lane
+only delays the start by a marker.
+
 The receive side has its own mode register. It follows ``mode_i`` except when the mode drops from flit to off,
 where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignment, deskew, framing and receive
 lane maps are kept meanwhile, so the peer's last flits still on the wire come out as beats and their headers
@@ -224,15 +238,16 @@ than counting cycles.
 Storage and checks
 ~~~~~~~~~~~~~~~~~~
 
-The deskew holds 18 x 8 words of 32 bits in flops. The unit has 18 transmit scramblers, 18 pattern checkers
-and 16 descramblers.
+The deskew holds 18 x 8 words of 32 bits in flops, and the nak vote 144 flags. The unit has 18 transmit
+scramblers, 18 pattern checkers and 16 descramblers.
 
 Assertions: one beat per ready in flit mode, start of flit on every fourth beat, launch exactly ``LaneTxLat``
 cycles after a start-of-flit beat, nak words only in flit mode, never a nak word and a marker together, no gap
 in the flit word stream, a data word with the flit start after every flit-mode marker, no deskew overflow or
 underflow, the first released word is the start marker, a receive mode that differs from the transmit mode only
 in a drain or on its way out of one, one-to-one lane maps, offset held once locked, the newest bits of an
-aligned word two cycles after they entered, one word class per cycle after the vote, the arrival pulse with
+aligned word two cycles after they entered, one word class per cycle after the vote, at most one nak
+sequence with a majority, the arrival pulse with
 beat 0 at x16, and known values on
 ready, lock and lane outputs.
 

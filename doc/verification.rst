@@ -1117,7 +1117,10 @@ windows of 1 to 12 cycles are raised at random on ``tx_nak_hold_i``.
 
 The link model delays each physical lane by its own skew of 0 to 96 UI, or 224 UI in ``lane_skew_wide`` (bit 0
 of a word goes first), maps lane ``p`` to ``17 - p`` when reversed, and puts random words on dead lanes. It can
-flip single bits in pattern words, markers and nak words as the test asks.
+flip bits in pattern words, markers and nak words as the test asks. A corrupted nak word always carries another
+sequence with a right check byte on logical lane 0, and a minority, exactly half or a majority of the active
+lanes is hit, each with a wrong sequence and, at random, a check byte that matches it. The flit-mode bit of a
+marker is flipped on logical lane 0 and other lanes while more than half still carry it as sent.
 
 The wire decoder reads A's ``lane_tx_o`` with its own model of striping, the per-lane scrambler and the control
 words from the contract, so the transmit side is checked without the receiver's help. It checks:
@@ -1142,9 +1145,10 @@ words from the contract, so the transmit side is checked without the receiver's 
 
 The receive check compares every beat of B with the accepted beats, in order and with the right start flag. It
 checks that ``rx_flit_arrive_o`` follows ``tx_flit_launch_o`` by a constant delay and that the first beat of
-each flit follows its arrival by a constant offset, that ``rx_nak_valid_o`` reports each nak word once with
-its sequence (also when the lowest lane's copy is corrupted) at a constant delay, that ``rx_marker_err_o``
-pulses once for each corrupted marker on exactly that physical lane, and that ``rx_locked_o`` and
+each flit follows its arrival by a constant offset, that ``rx_nak_valid_o`` reports at a constant delay each
+nak word whose sequence more than half of the active lanes carry with a right check byte, once and with that
+sequence, and no other nak word, that ``rx_marker_err_o`` pulses once for each corrupted marker on exactly that
+physical lane, that ``rx_flit_mode_o`` stays low while A sends align markers, and that ``rx_locked_o`` and
 ``rx_flit_mode_o`` stay high once set.
 
 Each link test trains the pair as ``ag_train`` would: off, align until ``rx_locked_o`` (at most 3,000 cycles),
@@ -1183,7 +1187,12 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
        minority lane, marker interval 64
    * - ``lane_nak``
      - 17
-     - x8 reversed, 25 % naks, 15 % hold windows, 40 % of nak words with a wrong sequence on the lowest lane
+     - x8 reversed, 25 % naks, 15 % hold windows, 40 % of nak words corrupted, 20 % of control words with a
+       code bit flipped on a minority lane. Some corrupted nak words must be ignored and some taken
+   * - ``lane_vote``
+     - 27, 28
+     - x16 with two dead lanes, then x4 reversed with six, marker interval 64, 25 % naks, half of the nak words
+       corrupted and the flit-mode bit flipped in half of the markers, align markers included
    * - ``lane_relock``
      - 18
      - three trainings without reset: x16, x8 reversed with five dead lanes, x4 with twelve dead lanes

@@ -50,12 +50,19 @@ module ag_lane_destripe
   end
 
   // UNMAP WITH REVERSAL
-  logic [MaxActive-1:0][LaneW-1:0] unmap_word;
-  logic [MaxActive-1:0][LaneW-1:0] u_word_q;
-  logic [MaxActive-1:0]            u_marker_q;
-  logic [MaxActive-1:0]            u_nak_q;
-  logic                            u_valid_q;
-  logic                            flush;
+  // A nak sequence on more than half of the active lanes is also on one of the lower half of them at every
+  // width, so lanes 0 to 7 are the only candidates. Their compares with every lane are registered here to
+  // keep the count short.
+  localparam int unsigned Candidates = MaxActive / 2;
+
+  logic [ MaxActive-1:0][    LaneW-1:0] unmap_word;
+  logic [ MaxActive-1:0][    LaneW-1:0] u_word_q;
+  logic [ MaxActive-1:0]                u_marker_q;
+  logic [ MaxActive-1:0]                u_nak_q;
+  logic [ MaxActive-1:0]                u_nak_right_q;  // nak code and a right check byte
+  logic [Candidates-1:0][MaxActive-1:0] u_same_q;  // lane carries the sequence of the candidate
+  logic                                 u_valid_q;
+  logic                                 flush;
 
   always_comb begin
     for (int l = 0; l < MaxActive; l++) begin
@@ -68,16 +75,23 @@ module ag_lane_destripe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      u_word_q   <= '0;
-      u_marker_q <= '0;
-      u_nak_q    <= '0;
-      u_valid_q  <= 1'b0;
+      u_word_q      <= '0;
+      u_marker_q    <= '0;
+      u_nak_q       <= '0;
+      u_nak_right_q <= '0;
+      u_same_q      <= '0;
+      u_valid_q     <= 1'b0;
     end else begin
       u_word_q  <= unmap_word;
       u_valid_q <= valid_i && !flush;
       for (int l = 0; l < MaxActive; l++) begin
         u_marker_q[l] <= active[l] && (unmap_word[l][31:16] == CodeMarker);
-        u_nak_q[l]    <= active[l] && (unmap_word[l][31:16] == CodeNak);
+        u_nak_q[l] <= active[l] && (unmap_word[l][31:16] == CodeNak);
+        u_nak_right_q[l] <= active[l] && (unmap_word[l][31:16] == CodeNak) &&
+                            (unmap_word[l][7:0] == ~unmap_word[l][15:8]);
+        for (int c = 0; c < Candidates; c++) begin
+          u_same_q[c][l] <= (unmap_word[l][15:8] == unmap_word[c][15:8]);
+        end
       end
     end
   end
@@ -108,17 +122,20 @@ module ag_lane_destripe
   logic                 nak_now;
   logic                 data_now;
   logic [MaxActive-1:0] marker_right;
-  logic [MaxActive-1:0] nak_right;
+  logic [   TallyW-1:0] flit_tally;
   logic                 marker_flit;
+  logic                 nak_agreed;
   logic [     SeqW-1:0] nak_seq;
   logic [   CountW-1:0] expect_count_q;
 
   always_comb begin
     marker_tally = '0;
     nak_tally    = '0;
+    flit_tally   = '0;
     for (int l = 0; l < MaxActive; l++) begin
       marker_tally += TallyW'(u_marker_q[l]);
       nak_tally += TallyW'(u_nak_q[l]);
+      flit_tally += TallyW'(u_marker_q[l] && u_word_q[l][7]);
     end
   end
 
@@ -135,31 +152,34 @@ module ag_lane_destripe
     for (int l = 0; l < MaxActive; l++) begin
       marker_right[l] = u_marker_q[l] && (u_word_q[l][15:8] == 8'(l)) &&
                         (u_word_q[l][6:0] == expect_count_q);
-      nak_right[l] = u_nak_q[l] && (u_word_q[l][7:0] == ~u_word_q[l][15:8]);
     end
   end
 
-  // lowest right lane, picked through prefix-OR trees
+  // FIELDS BY MAJORITY
+  logic [Candidates-1:0][TallyW-1:0] agree;
+  logic [Candidates-1:0]             nak_win;
+
+  assign marker_flit = ({(TallyW + 1)'(flit_tally), 1'b0} > {1'b0, lanes});
+
   always_comb begin
-    logic [MaxActive-1:0] marker_below;
-    logic [MaxActive-1:0] nak_below;
-    logic [MaxActive-1:0] marker_pick;
-    logic [MaxActive-1:0] nak_pick;
-    marker_below = {marker_right[MaxActive-2:0], 1'b0};
-    nak_below    = {nak_right[MaxActive-2:0], 1'b0};
-    for (int step = 1; step < MaxActive; step *= 2) begin
-      marker_below |= marker_below << step;
-      nak_below |= nak_below << step;
-    end
-    marker_pick = marker_right & ~marker_below;
-    nak_pick    = nak_right & ~nak_below;
-    marker_flit = (marker_right == '0) && u_word_q[0][7];
-    nak_seq     = (nak_right == '0) ? u_word_q[0][15:8] : '0;
-    for (int l = 0; l < MaxActive; l++) begin
-      marker_flit |= marker_pick[l] && u_word_q[l][7];
-      nak_seq |= {SeqW{nak_pick[l]}} & u_word_q[l][15:8];
+    for (int c = 0; c < Candidates; c++) begin
+      agree[c] = '0;
+      for (int l = 0; l < MaxActive; l++) begin
+        agree[c] += TallyW'(u_nak_right_q[l] && u_same_q[c][l]);
+      end
+      nak_win[c] = ({(TallyW + 1)'(agree[c]), 1'b0} > {1'b0, lanes});
     end
   end
+
+  // at most one sequence can win, so the winners are ORed
+  always_comb begin
+    nak_seq = '0;
+    for (int c = 0; c < Candidates; c++) begin
+      nak_seq |= {SeqW{nak_win[c]}} & u_word_q[c][15:8];
+    end
+  end
+
+  assign nak_agreed = |nak_win;
 
   // FLIT FRAMING
   logic       framed_q;
@@ -304,7 +324,7 @@ module ag_lane_destripe
       marker_err_q <= error_physical;
       beat_valid_q <= take && (frame_word_q == word_last);
       beat_sof_q   <= take && (frame_word_q == word_last) && (frame_beat_q == '0);
-      nak_valid_q  <= nak_now && locked_q;
+      nak_valid_q  <= nak_now && nak_agreed && locked_q;
       nak_seq_q    <= nak_seq;
 
       if (marker_now || lost) begin
@@ -354,6 +374,13 @@ module ag_lane_destripe
                                     |-> flit_arrive_o == (beat_valid_o && beat_sof_o))
   `AG_ASSERT_KNOWN(DestripeValidKnown, beat_valid_o)
   `AG_COVER(DestripeNakMidBeat, nak_now && framed_q && (frame_word_q != '0))
+  `AG_COVER(DestripeNakIgnored, nak_now && locked_q && !nak_agreed)
+  `AG_COVER(DestripeFlitOutvoted, marker_now && locked_q && (marker_flit != u_word_q[0][7]))
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < Candidates; c++) begin : gen_nak_check
+    `AG_ASSERT(DestripeOneNakSequence, nak_win[c] |-> nak_seq == u_word_q[c][15:8])
+  end
+`endif
   `AG_COVER(DestripeMarkerError, |marker_err_o)
   `AG_ASSERT_KNOWN(DestripeErrKnown, marker_err_o)
 

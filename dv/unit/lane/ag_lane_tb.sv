@@ -233,6 +233,7 @@ module ag_lane_tb;
   int unsigned nak_pct;
   int unsigned hold_pct;
   int unsigned nak_corrupt_pct;  // nak words with lane 0 corrupted
+  int unsigned flit_flip_pct;  // markers with the flit-mode bit flipped on a minority of lanes
   int unsigned marker_corrupt_pct[NumLanes];
   int unsigned prbs_errors[NumLanes];  // pattern-mode word errors still to inject
   int unsigned word_flip_pct;  // minority control-code corruption
@@ -264,6 +265,8 @@ module ag_lane_tb;
   longint unsigned naks_sent;
   longint unsigned naks_received;
   longint unsigned naks_corrupted;
+  longint unsigned naks_ignored;  // no sequence on more than half of the lanes
+  longint unsigned flit_bits_flipped;
   longint unsigned markers_corrupted;
   longint unsigned minority_corrupted;
   int unsigned marker_injected[NumLanes];  // per receiving physical lane
@@ -717,11 +720,7 @@ module ag_lane_tb;
         end
       end
     end
-    if (kind == WORD_NAK && chance(nak_corrupt_pct)) begin
-      // lowest lane gets a wrong sequence under an unchanged check byte
-      flips[tx_map[0]][8+rand32()%8] = 1'b1;
-      naks_corrupted++;
-    end
+    if (kind == WORD_NAK && chance(nak_corrupt_pct)) nak_corrupt();
     if (kind != WORD_DATA && wire_flit_started && lanes_k > 4 && flips[tx_map[lanes_k-1]] == '0 &&
         chance(
             word_flip_pct
@@ -731,6 +730,8 @@ module ag_lane_tb;
       if (kind == WORD_MARKER) marker_injected[rx_lane(int'(tx_map[lanes_k-1]))]++;
       minority_corrupted++;
     end
+    if (kind == WORD_MARKER && chance(flit_flip_pct)) flit_flip(lane_tx_a);
+    if (kind == WORD_NAK) nak_expect(lane_tx_a);
 
     // align markers wrong on one or two lanes, at most two right markers in a row
     if (kind == WORD_MARKER && wire_mode == LANE_ALIGN && restart_left != 0) begin
@@ -742,6 +743,89 @@ module ag_lane_tb;
         restart_last_at = cycle;
         restart_skip = restart_skip_random ? rand32() % (restart_skip_max + 1) : restart_skip_max;
       end
+    end
+  endfunction
+
+  // Logical lane 0 carries another sequence with a right check byte. The other lanes hit get the same
+  // double error or a single one. A minority, exactly half or a majority of the lanes is hit, either the
+  // lowest lanes or lane 0 and others at random.
+  function automatic void nak_corrupt();
+    int unsigned                 hit;
+    int unsigned                 position;
+    logic        [MaxActive-1:0] chosen = '0;
+    int unsigned                 lane;
+    case (rand32() % 5)
+      0: hit = lanes_k / 2;
+      1: hit = lanes_k / 2 + 1 + rand32() % (lanes_k / 2);
+      default: hit = 1 + rand32() % (lanes_k / 2 - 1);
+    endcase
+    if (chance(50)) begin
+      for (int l = 0; l < int'(hit); l++) chosen[l] = 1'b1;
+    end else begin
+      chosen[0] = 1'b1;
+      while ($countones(chosen) < hit) begin
+        lane = 1 + rand32() % (lanes_k - 1);
+        chosen[lane] = 1'b1;
+      end
+    end
+    for (int l = 0; l < int'(lanes_k); l++) begin
+      if (!chosen[l]) continue;
+      position = rand32() % 8;
+      flips[tx_map[l]][8+position] = 1'b1;
+      if (l == 0 || chance(50)) flips[tx_map[l]][position] = 1'b1;
+    end
+    naks_corrupted++;
+  endfunction
+
+  // The receiver must take the sequence that more than half of the active lanes carry with a right check
+  // byte, and ignore the word when there is none.
+  function automatic void nak_expect(input lanes_t words);
+    ctrl_word_t             word;
+    ctrl_word_t             other;
+    int unsigned            same;
+    bit                     found = 1'b0;
+    logic        [SeqW-1:0] taken;
+    for (int l = 0; l < int'(lanes_k); l++) begin
+      word = words[tx_map[l]] ^ flips[tx_map[l]];
+      if (word.code != CodeNak || word.check != ~word.field) continue;
+      same = 0;
+      for (int m = 0; m < int'(lanes_k); m++) begin
+        other = words[tx_map[m]] ^ flips[tx_map[m]];
+        if (other.code == CodeNak && other.check == ~other.field && other.field == word.field)
+          same++;
+      end
+      if (2 * same > lanes_k) begin
+        found = 1'b1;
+        taken = word.field;
+      end
+    end
+    if (!found) begin
+      void'(nak_rx_seq.pop_back());
+      void'(nak_rx_at.pop_back());
+      naks_ignored++;
+    end else begin
+      nak_rx_seq[$] = taken;
+    end
+  endfunction
+
+  // Flips the flit-mode bit of markers on logical lane 0 and some more lanes, while more than half of the
+  // lanes still carry the marker code with the bit as sent.
+  function automatic void flit_flip(input lanes_t words);
+    ctrl_word_t  word;
+    int unsigned kept = 0;
+    logic        sent_bit = words[tx_map[0]][7];
+    for (int l = 0; l < int'(lanes_k); l++) begin
+      word = words[tx_map[l]] ^ flips[tx_map[l]];
+      if (word.code == CodeMarker && word.check[7] == sent_bit) kept++;
+    end
+    for (int l = 0; l < int'(lanes_k); l++) begin
+      if (2 * (kept - 1) <= lanes_k) break;
+      if (l != 0 && !chance(50)) continue;
+      word = words[tx_map[l]] ^ flips[tx_map[l]];
+      if (word.code != CodeMarker || word.check[7] != sent_bit) continue;
+      flips[tx_map[l]][7] = 1'b1;
+      kept--;
+      flit_bits_flipped++;
     end
   endfunction
 
@@ -805,6 +889,8 @@ module ag_lane_tb;
       if (rx_check_on && !rx_locked_b && !link_gone)
         fail("rx_locked_o dropped while the lanes were steady");
       if (rx_flit_mode_b) rx_flit_seen = 1'b1;
+      if (rx_flit_mode_b && mode_a == LANE_ALIGN)
+        fail("rx_flit_mode_o while the peer sends align markers");
       if (rx_flit_seen && !rx_flit_mode_b && !link_gone) fail("rx_flit_mode_o dropped in flit mode");
 
       if (rx_flit_arrive_b) begin
@@ -1258,8 +1344,44 @@ module ag_lane_tb;
     nak_corrupt_pct = 40;
     word_flip_pct = 20;
     link_phase(WIDTH_X8, 1'b1, 12000, lock_cycles);
-    figures = $sformatf("corrupted_lane0=%0d %s", naks_corrupted, link_figures(lock_cycles));
+    figures = $sformatf("corrupted=%0d ignored=%0d %s", naks_corrupted, naks_ignored,
+                        link_figures(lock_cycles));
     if (naks_sent < 200) fail($sformatf("only %0d nak words sent", naks_sent));
+    if (naks_ignored == 0 || naks_ignored == naks_corrupted)
+      fail($sformatf("%0d of %0d corrupted nak words to be ignored", naks_ignored, naks_corrupted));
+  endtask
+
+  // Nak words and markers hit on logical lane 0 and other lanes, from a minority to every lane.
+  task automatic test_vote(output string figures);
+    int unsigned lock_cycles[2];
+    am_interval <= 16'd64;
+    nak_corrupt_pct = 50;
+    flit_flip_pct = 50;
+    word_flip_pct = 10;
+    nak_pct = 25;
+    hold_pct = 5;
+    dead = random_dead(2);
+    random_skew(0, MaxSkew);
+    link_phase(WIDTH_X16, 1'b0, 8000, lock_cycles[0]);
+    nak_pct = 25;
+    hold_pct = 5;
+    dead = random_dead(6);
+    random_skew(0, MaxSkew);
+    link_phase(WIDTH_X4, 1'b1, 8000, lock_cycles[1]);
+    figures = $sformatf(
+        "corrupted=%0d ignored=%0d flit_bits=%0d locks=%0d,%0d %s",
+        naks_corrupted,
+        naks_ignored,
+        flit_bits_flipped,
+        lock_cycles[0],
+        lock_cycles[1],
+        link_figures(
+            lock_cycles[1]
+        )
+    );
+    if (naks_ignored == 0 || naks_ignored == naks_corrupted)
+      fail($sformatf("%0d of %0d corrupted nak words to be ignored", naks_ignored, naks_corrupted));
+    if (flit_bits_flipped == 0) fail("no flit-mode bit flipped");
   endtask
 
   task automatic test_relock(output string figures);
@@ -1490,6 +1612,7 @@ module ag_lane_tb;
     nak_pct = 0;
     hold_pct = 0;
     nak_corrupt_pct = 0;
+    flit_flip_pct = 0;
     word_flip_pct = 0;
     loss_expected = 1'b0;
     restart_left = 0;
@@ -1518,6 +1641,8 @@ module ag_lane_tb;
     naks_sent = 0;
     naks_received = 0;
     naks_corrupted = 0;
+    naks_ignored = 0;
+    flit_bits_flipped = 0;
     markers_corrupted = 0;
     minority_corrupted = 0;
     nak_lat_min = '1;
@@ -1560,6 +1685,7 @@ module ag_lane_tb;
       "skew_wide": test_skew_wide(figures);
       "marker_err": test_marker_err(figures);
       "nak": test_nak(figures);
+      "vote": test_vote(figures);
       "relock": test_relock(figures);
       "reset": test_reset(figures);
       "marker_loss": test_marker_loss(figures);
