@@ -561,7 +561,9 @@ covers the flits that the peer sent whole before it stopped and that are still o
 limit, the skew and the receive path. Their headers are used as set out under Replay, so an ack that the peer
 sent just before a reset is taken even when its first training message arrives on the sideband ahead of those
 flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit among
-them that fails its checks is counted as a CRC error as usual. A die in request does not move to pattern while
+them that fails its checks is counted as a CRC error as usual. Meanwhile the receive lanes keep the width, the
+lane map and the ``AM_INTERVAL`` value of the link that was up, so a write to ``AM_INTERVAL`` after the die
+left the flit states reaches them only at the next training. A die in request does not move to pattern while
 its receive lanes still take flits.
 
 End of the peer's words. A die whose lanes leave the align and flit states sends zero on every lane, as the

@@ -1193,6 +1193,10 @@ Each link test trains the pair as ``ag_train`` would: off, align until ``rx_lock
      - 27, 28
      - x16 with two dead lanes, then x4 reversed with six, marker interval 64, 25 % naks, half of the nak words
        corrupted and the flit-mode bit flipped in half of the markers, align markers included
+   * - ``lane_drain_interval``
+     - 29
+     - x16, marker interval 4096. B leaves flit mode, its own interval is lowered to 128 ten cycles later and
+       at least 300 cycles after A's last marker, and A stops 30 cycles after that. No marker error
    * - ``lane_relock``
      - 18
      - three trainings without reset: x16, x8 reversed with five dead lanes, x4 with twelve dead lanes

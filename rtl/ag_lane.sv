@@ -62,6 +62,7 @@ module ag_lane
   logic [MaxActive-1:0][NumLanes-1:0] rx_sel_q, rx_sel_d;
   logic [NumLanes-1:0][LaneIdxW-1:0] rx_expect_q, rx_expect_d;
   logic [NumLanes-1:0] rx_active_q, rx_active_d;
+  logic [15:0] rx_am_interval_q;
 
   // static lane selects, one-hot per lane
   always_comb begin
@@ -160,6 +161,7 @@ module ag_lane
       rx_sel_q          <= '0;
       rx_expect_q       <= '0;
       rx_active_q       <= '0;
+      rx_am_interval_q  <= '0;
     end else begin
       mode_q            <= mode_i;
       width_q           <= width_i;
@@ -169,12 +171,13 @@ module ag_lane
       tx_sel_q          <= tx_sel_d;
       tx_logical_q      <= tx_logical_d;
       tx_active_q       <= tx_active_d;
-      // the receive lanes keep the old maps until a drain is over
+      // the receive lanes keep the old maps and marker interval until a drain is over
       if (!draining) begin
-        rx_width_q  <= width_i;
-        rx_sel_q    <= rx_sel_d;
-        rx_expect_q <= rx_expect_d;
-        rx_active_q <= rx_active_d;
+        rx_width_q       <= width_i;
+        rx_sel_q         <= rx_sel_d;
+        rx_expect_q      <= rx_expect_d;
+        rx_active_q      <= rx_active_d;
+        rx_am_interval_q <= am_interval_i;
       end
     end
   end
@@ -272,7 +275,7 @@ module ag_lane
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .width_i      (rx_width_q),
-      .am_interval_i(am_interval_q),
+      .am_interval_i(rx_am_interval_q),
       .lane_sel_i   (rx_sel_q),
       .word_i       (deskew_word),
       .valid_i      (deskew_valid),

@@ -16,7 +16,8 @@ UNIT_RXBUF_TESTS := rxbuf:random:1 rxbuf:random:7 rxbuf:fill:2 rxbuf:stall:3 rxb
   rxbuf:free_list:6 rxbuf:reset:8 rxbuf:overflow:9 rxbuf:lists:10
 UNIT_LANE_TESTS := lane:pattern:11 lane:x16:12 lane:x8:13 lane:x4:14 lane:skew:15 lane:marker_err:16 lane:nak:17 \
   lane:relock:18 lane:reset:19 lane:marker_loss:20 lane:lock_restart:21 \
-  lane:delay:22 lane:delay:23 lane:peer_stop:24 lane:peer_stop:25 lane:skew_wide:26 lane:vote:27 lane:vote:28
+  lane:delay:22 lane:delay:23 lane:peer_stop:24 lane:peer_stop:25 lane:skew_wide:26 lane:vote:27 lane:vote:28 \
+  lane:drain_interval:29
 UNIT_REPLAY_TESTS := replay:nak:201 replay:stale:202 replay:timeout:203 replay:window:204 replay:wrap:205 \
   replay:receive:206 replay:outside:212 replay:nak_timer:207 replay:cold:208 replay:warm:209 replay:random:210 \
   replay:random:211 replay:timeout_header:213 replay:back_to_back:214 \

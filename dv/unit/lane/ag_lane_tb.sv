@@ -1384,6 +1384,37 @@ module ag_lane_tb;
     if (flit_bits_flipped == 0) fail("no flit-mode bit flipped");
   endtask
 
+  // B leaves the flit states long after A's last marker, and its marker interval is lowered while its
+  // receive lanes still take A's flits.
+  task automatic test_drain_interval(output string figures);
+    int unsigned     lock_cycles;
+    longint unsigned gap;
+    dead = random_dead(2);
+    random_skew(0, MaxSkew);
+    am_interval <= 16'd4096;
+    link_phase(WIDTH_X16, 1'b0, 2000, lock_cycles);
+    stop_watch = 1'b1;
+    link_gone  = 1'b1;
+    mode_b <= LANE_OFF;
+    run(10);
+    gap = cycle - wire_marker_at;
+    if (gap < 300) fail($sformatf("interval lowered %0d cycles after the last marker", gap));
+    b_interval = 16'd128;
+    run(30);
+    source_on = 1'b0;
+    mode_a <= LANE_OFF;
+    a_stopped = 1'b1;
+    zero_at   = 0;
+    run(400);
+    for (int q = 0; q < NumLanes; q++)
+      if (marker_reported[q] != 0)
+        fail($sformatf("%0d marker errors on lane %0d", marker_reported[q], q));
+    stop_watch = 1'b0;
+    link_gone = 1'b0;
+    a_stopped = 1'b0;
+    figures = $sformatf("marker_gap=%0d %s", gap, link_figures(lock_cycles));
+  endtask
+
   task automatic test_relock(output string figures);
     int unsigned lock_cycles[3];
     am_interval <= 16'd200;
@@ -1686,6 +1717,7 @@ module ag_lane_tb;
       "marker_err": test_marker_err(figures);
       "nak": test_nak(figures);
       "vote": test_vote(figures);
+      "drain_interval": test_drain_interval(figures);
       "relock": test_relock(figures);
       "reset": test_reset(figures);
       "marker_loss": test_marker_loss(figures);
