@@ -535,9 +535,10 @@ stream by one cycle.
 
 A receiver takes a cycle as a control cycle when more than half of the active lanes carry the marker or the
 nak code. It is a marker cycle when at least as many lanes carry the marker code as the nak code, and a nak
-cycle otherwise. The sequence of a nak cycle is taken from the lowest active lane whose check byte is the
-inverted sequence, or from logical lane 0 when no lane has a right check byte. A marker cycle restarts the
-descramblers, and a flit-mode marker also restarts flit framing.
+cycle otherwise. A nak cycle names sequence ``x`` when more than half of the active lanes carry ``x`` with the
+inverted ``x`` as check byte, and it is ignored otherwise. A marker cycle is a flit-mode marker when more than
+half of the active lanes carry the marker code with bit 7 set. A marker cycle restarts the descramblers, and a
+flit-mode marker also restarts flit framing.
 
 Lane map. Logical lane ``i`` is sent on the ``i``-th good physical lane of the sender, counting from lane 0,
 and unused physical lanes send zero. The receiver undoes reversal. When the lanes are reversed, physical lane
@@ -562,7 +563,9 @@ covers the flits that the peer sent whole before it stopped and that are still o
 limit, the skew and the receive path. Their headers are used as set out under Replay, so an ack that the peer
 sent just before a reset is taken even when its first training message arrives on the sideband ahead of those
 flits. They deliver no messages or credit returns because the die's up flag is already clear, and a flit among
-them that fails its checks is counted as a CRC error as usual. A die in request does not move to pattern while
+them that fails its checks is counted as a CRC error as usual. Meanwhile the receive lanes keep the width, the
+lane map and the ``AM_INTERVAL`` value of the link that was up, so a write to ``AM_INTERVAL`` after the die
+left the flit states reaches them only at the next training. A die in request does not move to pattern while
 its receive lanes still take flits.
 
 End of the peer's words. A die whose lanes leave the align and flit states sends zero on every lane, as the
@@ -961,6 +964,8 @@ counted once as a CRC error (``CNT_CRC`` and the CRC retrain threshold). Such a 
      - marker error on every active lane, then the count starts again
    * - control word corrupted on a minority of lanes
      - still taken as a control word
+   * - nak word whose sequence is not on more than half of the active lanes with a right check byte
+     - ignored, the nak timer and the header naks repeat the sequence
    * - bad sideband CRC, or sideband opcode 0 or 8 to 15
      - message dropped, ``CNT_SB_DROP`` incremented
    * - training message from an earlier attempt
