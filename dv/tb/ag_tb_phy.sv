@@ -99,6 +99,7 @@ module ag_tb_phy
       word_serial[d] = -1;
       tx_word = inject_flit_error(d, tx_word);
       tx_word = inject_marker(d, tx_word);
+      tx_word = flip_control(d, tx_word);
       for (int j = 3; j > 0; j--) begin
         hist_serial[d][j] = hist_serial[d][j-1];
         hist_lanes[d][j]  = hist_lanes[d][j-1];
@@ -618,6 +619,81 @@ module ag_tb_phy
     marks_done[dir]++;
     if (trace)
       $display("cycle %0d: PHY %s marker in word %0d of flit %0d", now, dir_name(dir), index, word_serial[dir]);
+    return word;
+  endfunction
+
+  // CONTROL WORD FLIPS
+  // Chosen bits of the next control words of one code are flipped on chosen logical lanes, each lane with
+  // its own mask. A word whose bits 15:8 on logical lane 0 differ from flip_field is passed on, so a nak word
+  // can be picked by the sequence it names. The same bit flipped in bits 15:8 and 7:0 of a nak word leaves a
+  // consistent pair of sequence and check byte.
+  typedef struct {
+    longint unsigned at;
+    logic [LaneW-1:0] sent;                // word of logical lane 0 as sent
+    logic [NumLanes-1:0] lanes;            // physical lanes changed
+  } flip_t;
+
+  logic [15:0] flip_code[NumDirs];
+  int flip_field[NumDirs];                 // -1 for any
+  logic [MaxActive-1:0][LaneW-1:0] flip_masks[NumDirs];  // by logical lane
+  int unsigned flip_left[NumDirs];
+  int unsigned flip_skip[NumDirs];
+  flip_t flips[NumDirs][$];
+
+  initial begin
+    for (int d = 0; d < NumDirs; d++) begin
+      flip_code[d] = CodeNak;
+      flip_field[d] = -1;
+      flip_masks[d] = '0;
+      flip_left[d] = 0;
+      flip_skip[d] = 0;
+    end
+  end
+
+  function automatic void flip_next_control(input int unsigned dir, input logic [15:0] code, input int field,
+                                            input logic [MaxActive-1:0][LaneW-1:0] masks,
+                                            input int unsigned count, input int unsigned skip = 0);
+    flip_code[dir] = code;
+    flip_field[dir] = field;
+    flip_masks[dir] = masks;
+    flip_skip[dir] = skip;
+    flip_left[dir] = count;
+  endfunction
+
+  // Runs after the trackers, which take the words as the die sent them.
+  function automatic logic [NumLanes-1:0][LaneW-1:0] flip_control(
+      input int unsigned dir, input logic [NumLanes-1:0][LaneW-1:0] word);
+    ctrl_word_t cw;
+    int unsigned carriers;
+    flip_t entry;
+    if (flip_left[dir] == 0 || trk_lanes[dir] == '0) return word;
+    carriers = 0;
+    for (int p = 0; p < NumLanes; p++) begin
+      cw = ctrl_word_t'(word[p]);
+      if (trk_lanes[dir][p] && cw.code == flip_code[dir]) carriers++;
+    end
+    if (2 * carriers <= trk_width[dir]) return word;
+    cw = ctrl_word_t'(word[trk_phys[dir][0]]);
+    if (flip_field[dir] >= 0 && int'(cw.field) != flip_field[dir]) return word;
+    if (flip_skip[dir] != 0) begin
+      flip_skip[dir]--;
+      return word;
+    end
+
+    entry.at = now;
+    entry.sent = word[trk_phys[dir][0]];
+    entry.lanes = '0;
+    for (int l = 0; l < MaxActive; l++) begin
+      if (l < int'(trk_width[dir]) && flip_masks[dir][l] != '0) begin
+        word[trk_phys[dir][l]] = word[trk_phys[dir][l]] ^ flip_masks[dir][l];
+        entry.lanes[trk_phys[dir][l]] = 1'b1;
+      end
+    end
+    flips[dir].push_back(entry);
+    flip_left[dir]--;
+    if (trace)
+      $display("cycle %0d: PHY %s flips control word %08h on lanes %05h", now, dir_name(dir), entry.sent,
+               entry.lanes);
     return word;
   endfunction
 
