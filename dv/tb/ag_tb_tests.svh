@@ -465,6 +465,10 @@ class ag_tb_tests;
   // error counters
   `include "tests/ag_tb_test_error_counts.svh"
 
+  // nak words with wrong lanes, and AM_INTERVAL lowered while disabled
+  `include "tests/ag_tb_test_nak_lanes.svh"
+  `include "tests/ag_tb_test_marker_drain.svh"
+
   // retrain triggers and arbiter weights
   `include "tests/ag_tb_test_retrain_cause.svh"
   `include "tests/ag_tb_test_wrr.svh"
@@ -624,6 +628,25 @@ class ag_tb_tests;
       // error counters
       "counts_clean":    test_counts_clean();
       "counts_crc":      test_counts_crc();
+
+      // nak words with wrong lanes
+      "nak_lanes_x16":   test_nak_lanes(WIDTH_X16, 2, 2);
+      "nak_lanes_x8":    test_nak_lanes(WIDTH_X8, 40, 1);
+      "nak_lanes_x4":    test_nak_lanes(WIDTH_X4, 2, 0);
+
+      // AM_INTERVAL lowered while disabled
+      "marker_drain":    marker_drain_case(30, 10);
+      "marker_drain_wires": begin
+        marker_drain_case(2, 10);
+        marker_drain_case(16, 10);
+        marker_drain_case(40, 10);
+      end
+      "marker_drain_late": begin
+        marker_drain_case(30, 25);
+        marker_drain_case(30, 40);
+        marker_drain_case(40, 40);
+        marker_drain_case(40, 60);
+      end
 
       // retrain triggers and arbiter weights
       "marker_retrain":  test_marker_retrain();

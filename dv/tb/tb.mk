@@ -99,6 +99,10 @@ TB_TESTS += lane_delay_x16:601 lane_delay_x16:602 lane_delay_x8:603 lane_delay_x
 # error counters after retrains and resets, and against the flits the PHY model corrupts
 TB_TESTS += counts_clean:701 counts_crc:702
 
+# nak words with wrong lanes, and AM_INTERVAL lowered while both dies are disabled
+TB_TESTS += nak_lanes_x16:741 nak_lanes_x8:742 nak_lanes_x4:743
+TB_TESTS += marker_drain:751 marker_drain_wires:752 marker_drain_late:753
+
 # retrain on marker errors and on the replay limit, and the arbiter's shares at unequal weights
 TB_TESTS += marker_retrain:711 replay_limit:712 wrr_share:713
 
