@@ -1,9 +1,10 @@
 // NAK WORDS WITH WRONG LANES
 // One payload flit A>B at a time is corrupted, and the first nak word die B sends for it has bits flipped on
 // chosen logical lanes. The same bit flipped in the sequence and in the check byte gives a lane that names a
-// later flit of the window with a right check byte. Die A must read the word as die B sent it or ignore it.
-// An ignored word is repeated by the header naks and the nak timer, so the replay from the lost flit starts by
-// NAK_TIMER + RTT.rtt + 8 cycles after the nak decision, and no replay starts from another sequence.
+// later flit of the window with a right check byte. A word with the lost sequence on more than half of the
+// lanes names it, so the replay from the lost flit starts by RTT.rtt + 8 cycles after the nak decision. Any
+// other word is ignored and repeated by the header naks and the nak timer, which allows NAK_TIMER cycles more.
+// No replay may start from another sequence.
 localparam int unsigned NakLaneRounds = 3;      // per lane pattern
 localparam int unsigned NakLaneSettle = 3000;   // cycles from the replay to the next corrupted flit
 localparam int unsigned NakLaneAhead = 3;       // flits between the next new one and the corrupted one
@@ -88,7 +89,8 @@ task automatic nak_lane_event(input width_e width, input int unsigned flip_bit, 
   error_at = u_phy.flit_errors[0][prior_errors].at;
 
   // decision as in the replay start bound, from the first flit after the lost one on A's lanes
-  bound = int'(nak_timer) + int'(rtt[0][15:0]) + int'(ReplayStartMargin);
+  bound = int'(rtt[0][15:0]) + int'(ReplayStartMargin);
+  if (2 * nak_lanes_right(pattern, width_lanes(width)) <= width_lanes(width)) bound += int'(nak_timer);
   reveal_at = 0;
   while (reveal_at == 0 && cycle - error_at < 1000) begin
     @(posedge clk);
