@@ -61,6 +61,8 @@ task automatic nak_lane_event(input width_e width, input int unsigned flip_bit, 
   longint unsigned reveal_at;
   longint unsigned decision;
   longint unsigned resent_at;
+  longint unsigned acked_at;
+  logic [SeqW-1:0] ahead;
   int bound;
   int restart;
   string what;
@@ -138,17 +140,22 @@ task automatic nak_lane_event(input width_e width, input int unsigned flip_bit, 
                        bound));
 
   // die B takes the lost flit and no replay starts from another sequence
-  repeat (NakLaneSettle) @(posedge clk);
+  acked_at = 0;
+  repeat (NakLaneSettle) begin
+    @(posedge clk);
+    ahead = SeqW'(u_mon_ba.ack_seq_last - lost);
+    if (acked_at == 0 && u_mon_ba.ack_seen && ahead != '0 && int'(ahead) <= int'(ReplayWindowFlits)) acked_at = cycle;
+  end
   for (int i = restart + 1; i < u_mon_ab.restart_log.size(); i++)
     if (u_mon_ab.restart_log[i].back && u_mon_ab.restart_log[i].seq != lost)
       tb_error($sformatf("%s: die A replays from %0d after the replay from the lost flit", what,
                          u_mon_ab.restart_log[i].seq));
-  if (!u_mon_ba.ack_seen || SeqW'(u_mon_ba.ack_seq_last - lost) == '0 ||
-      int'(SeqW'(u_mon_ba.ack_seq_last - lost)) > int'(ReplayWindowFlits))
-    tb_error($sformatf("%s: die B acknowledges %0d %0d cycles after the replay", what, u_mon_ba.ack_seq_last,
+  if (acked_at == 0)
+    tb_error($sformatf("%s: die B does not acknowledge the lost flit within %0d cycles of the replay", what,
                        NakLaneSettle));
   if (verbose)
-    $display("cycle %0d: %s, decision %0d, resent after %0d", cycle, what, decision, resend_after);
+    $display("cycle %0d: %s, decision %0d, resent after %0d, acknowledged at %0d", cycle, what, decision,
+             resend_after, acked_at);
 endtask
 
 task automatic test_nak_lanes(input width_e width, input int unsigned delay, input int unsigned flip_bit);
