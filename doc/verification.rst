@@ -77,6 +77,11 @@ count in place of a data word after the first word of a flit, on every active la
 restarts its beat framing inside the open flit without leaving flit mode, and the model counts the data words
 up to the next real marker, from which the CRC errors the receiver must count follow.
 
+The model can also flip chosen bits of the next control words of one code on chosen logical lanes, with a mask
+per lane, after its trackers have taken the word as sent. A nak word can be picked by the sequence it names.
+Flipping the same bit in bits 15:8 and 7:0 of a nak word gives a lane that names another sequence with a right
+check byte.
+
 Until the PHY model counted corrupted flits, Verilator merged the 32 unrolled draws of a lane word into one,
 because the loop body held nothing but the bit flip. A bit error then flipped a whole word, so a rate of
 50 per million corrupted about one flit in 300 at x16 instead of one in ten, and the error tests of that
@@ -364,6 +369,18 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
      - the far die's acks are lost until 32 flits are unacked. New payload stops, idle flits keep flowing, the
        replay timeout resends
      - most unacked, idle flits during the stall, timeouts
+   * - ``nak_lanes_x16``, ``_x8``, ``_x4``
+     - 741 to 743
+     - x16 and x4 on a 3-cycle wire, x8 on a 41-cycle wire, stream and coherence traffic both ways. Nine
+       payload flits A>B corrupted one at a time, and the first nak word that die B sends for each flipped in
+       bit 10 and 2 (x16), 9 and 1 (x8) or 8 and 0 (x4) on some lanes, so those lanes name a later flit of the
+       window with a right check byte. Three flits each with logical lane 0 flipped, with the lower half of the
+       lanes flipped, and with lane 0 flipped and every other lane but the last given a wrong check byte. The
+       first replay on A's lanes must start from the lost flit, by ``RTT.rtt`` plus 8 cycles after the nak
+       decision of the Replay start section when more than half of the lanes are right and by ``NAK_TIMER``
+       more otherwise. No replay from another sequence, die B acknowledges the lost flit, nothing lost,
+       duplicated or reordered, no replay timeout or retrain, and ``CNT_CRC`` of B equal to the corrupted flits
+     - worst resend time per lane pattern, counters, transfers
    * - ``mailbox_training``
      - 801
      - both dies send mailbox messages one after another from reset until the link is up, so that messages
@@ -641,6 +658,14 @@ corrupted by this setting, so their exclusion from the count is not tested.
        from its own reset on. Errors stay on for 5,000 cycles after each event. ``CNT_RETRAIN`` as in
        ``counts_clean``, nothing lost, at least 20 corrupted flits each way in every phase
      - corrupted flits whole and cut per direction, bit errors
+   * - ``marker_drain``, ``marker_drain_wires``, ``marker_drain_late``
+     - 751 to 753
+     - x16 at ``AM_INTERVAL`` 4096 without traffic. Once the last marker on both wires is 512 cycles old,
+       ``CTRL.link_en`` is cleared on both dies, ``AM_INTERVAL`` 128 is written on both some cycles later and
+       ``link_en`` is set again. ``CNT_CRC`` and every ``CNT_MARKERp`` of both dies read zero at the link-up
+       and 20 marker intervals later. The PHY wire delay and the write delay are 30 and 10 cycles, then 2, 16
+       and 40 with 10, then 30 with 25 and 40 and 40 with 40 and 60
+     - wire, write delay, relink cycles per case
 
 Retrain triggers and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
