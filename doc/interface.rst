@@ -448,6 +448,10 @@ Otherwise it opens the next flit, where no waiting message needs the slot. A lin
 takes room from a waiting data message only at urgency. An urgent message is never dropped, and it opens the
 next flit when its own flit closes first.
 
+When a header return and a link credit message meet, the header takes its amount first. A link message picked
+in the cycle a payload flit is chosen carries only the rest of the counter that this flit's header returns,
+and it leaves nothing out otherwise.
+
 Default configuration and wire delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -977,9 +977,12 @@ Owed counts are 9 bits per credit code and rise two cycles after a read is picke
 code, ties to the lower code, at most 255) and both link message triggers are registered from the previous
 cycle's counts and held low for one cycle after any decrease, so a registered count is never above what is
 owed. A header take while the return is invalid carries nothing. The flit sender may decide on a payload flit
-for its header credit alone and take the credit a cycle later, so a link message taken while the header return
-is offered leaves the offered amount owed, and the offer stays valid and unchanged into the next cycle. An empty
-payload flit therefore never goes out.
+for its header credit alone and take the credit a cycle later. A link message taken in the cycle a payload
+flit is chosen (``hdr_credit_chosen_i``) while the header return is offered therefore leaves the offered amount
+owed, and the offer stays valid and unchanged into the next cycle, when that flit's header takes it. A link
+message taken in any other cycle carries every owed count, and the offer lapses for a cycle. An empty payload
+flit therefore never goes out, and no amount left out of a link message waits for a later header. Both link
+counts are formed from registers, and the chosen flag only selects between them.
 
 .. list-table:: Latencies
    :header-rows: 1
@@ -1014,6 +1017,9 @@ therefore run one way in each cycle:
   (``ag_flit_send``, ``ag_flit_pack``, ``ag_arb``, ``ag_proto``).
 * From the ``ag_proto`` queue heads and the arbiter's stage through ``pick_valid_o`` and ``pick_msg_o`` into
   the packer's images. Nothing the packer computes from the pick returns to ``ag_arb`` in the same cycle.
+* From the registers of ``ag_flit_send`` and the packer's message count through the payload choice
+  (``hdr_credit_chosen_i``) to the select of the link counts in ``ag_credit_rx``, which ends in the owed
+  counters and the arbiter's stage.
 
 The queue heads of ``ag_proto`` come from flops, and their pop depends on them within the cycle as in any
 valid and ready handshake. One path does return to ``ag_proto``: a flagged beat taken on the kept path in

@@ -2052,6 +2052,8 @@ yet are given in the README's known issues.
    * - ``ag_credit_rx``
      - ``LinkWhileOffered``
    * - ``ag_credit_rx``
+     - ``LinkBesideChosen``
+   * - ``ag_credit_rx``
      - ``LinkBackWithTake``
    * - ``ag_wrr``
      - ``RoundRestart``
@@ -2283,9 +2285,10 @@ and class 2 for a coherence request class with a data code.
 
 The harness adds the far store as a count per class, the header returns, a staged link credit message that is
 either sent or dropped and owed again, and returns in flight that reach the sender at any later cycle in any
-split. A cold start may come at any time. It loads any advertisement whose reservations and pool add up to at
-most ``Entries`` and clears the far side. The sender takes only eligible credits, one message per cycle, and a
-message counts in the far store from the cycle it is taken. The proof shows that:
+split. A payload flit may be chosen in any cycle, and its header take follows in the next. A cold start may
+come at any time. It loads any advertisement whose reservations and pool add up to at most ``Entries`` and
+clears the far side. The sender takes only eligible credits, one message per cycle, and a message counts in
+the far store from the cycle it is taken. The proof shows that:
 
 * per class, the credits in use at the sender (reserved credits taken plus shared entries held) equal the
   far store's messages plus the credits owed, staged, in flight and in the sender's return register, so
@@ -2296,7 +2299,12 @@ message counts in the far store from the cycle it is taken. The proof shows that
   total, so the far store never overflows,
 * ``eligible_o`` equals the eligibility computed directly from the counts, and a request class takes a
   shared credit only while at least one further pool credit stays free (the bubble rule),
-* owed counts stay within the far store and a header return never offers more than is owed.
+* owed counts stay within the far store and a header return never offers more than is owed,
+* an amount is left out of a link credit message, beyond the count field's limit, only when the header take
+  of the next cycle returns at least that amount of the same code.
+
+With the offer kept over every link take, as if a flit were chosen in each, the step fails on the last
+property.
 
 The per-class equations carry the induction. Without the total across the link and the bound of the far store's
 sum, the step still passes at 4 entries, so both follow from them. The proof passes by k-induction of depth 1

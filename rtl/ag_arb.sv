@@ -35,6 +35,7 @@ module ag_arb
     output logic hdr_credit_valid_o,
     output credit_code_t hdr_credit_class_o,
     output logic [CreditW-1:0] hdr_credit_count_o,
+    input logic hdr_credit_chosen_i,  // a payload flit is chosen, its header takes the return next
     input logic hdr_credit_take_i,
 
     // FROM AG_FLIT
@@ -261,6 +262,7 @@ module ag_arb
       .hdr_valid_o      (hdr_credit_valid_o),
       .hdr_code_o       (hdr_credit_class_o),
       .hdr_count_o      (hdr_credit_count_o),
+      .hdr_chosen_i     (hdr_credit_chosen_i),
       .hdr_take_i       (hdr_credit_take_i),
       .link_multi_o     (link_multi),
       .link_urgent_o    (link_urgent),

@@ -30,6 +30,7 @@ module ag_credit_rx
     output logic                         hdr_valid_o,
     output credit_code_t                 hdr_code_o,
     output logic         [MsgCountW-1:0] hdr_count_o,
+    input  logic                         hdr_chosen_i,  // payload flit chosen, taken next cycle
     input  logic                         hdr_take_i,
 
     // LINK CREDIT MESSAGE
@@ -72,22 +73,27 @@ module ag_credit_rx
 
   // OWED COUNTS
   // The header amount is taken from a count at least as large, because the header registers are held
-  // invalid for a cycle after every decrease. The one exception is a link take while a header return is
-  // offered. The flit sender may already have committed a payload flit to that return, so the link message
-  // leaves the offered amount owed and the offer stays valid.
+  // invalid for a cycle after every decrease. The one exception is a link take in the cycle a payload flit
+  // is chosen while a header return is offered. That flit takes the offer in the next cycle, so the link
+  // message leaves the offered amount owed and the offer stays valid. Without a chosen flit the link message
+  // takes every count and the offer lapses.
   owed_t     [ Codes-1:0] avail;
+  owed_t     [ Codes-1:0] offered;
   owed_t     [ Codes-1:0] owed_base;
   owed_t     [ Codes-1:0] owed_back;
-  owed_t     [ Codes-1:0] kept;
+  credit_t   [ Codes-1:0] link_all;
+  credit_t   [ Codes-1:0] link_rest;
   credit_t   [ Codes-1:0] link_count;
   code_vec_t              freed;
   logic                   hdr_taken;
   logic                   hdr_hold;
+  logic                   hdr_kept;
   logic                   decrease;
 
   // A take while the header return is invalid carries nothing, so it changes nothing.
   assign hdr_taken = hdr_take_i && hdr_valid_q;
   assign hdr_hold  = hdr_valid_q && !hdr_taken;
+  assign hdr_kept  = link_take_i && hdr_hold && hdr_chosen_i;
   assign decrease  = hdr_taken || link_take_i;
 
   // CODES
@@ -98,14 +104,21 @@ module ag_credit_rx
     end
   end
 
+  // Both link counts are formed from registers, and the chosen flag only selects between them.
   always_comb begin
     for (int unsigned c = 0; c < Codes; c++) begin
       avail[c] = owed_q[c];
       if (hdr_taken && 32'(hdr_code_q) == c) begin
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
       end
-      kept[c] = (hdr_hold && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
-      link_count[c] = (avail[c] - kept[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - kept[c]);
+      offered[c] = (hdr_hold && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
+      link_all[c] = (avail[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c]);
+      link_rest[c] = (avail[c] - offered[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - offered[c]);
+      if (hdr_chosen_i) begin
+        link_count[c] = link_rest[c];
+      end else begin
+        link_count[c] = link_all[c];
+      end
 
       owed_base[c] = avail[c];
       if (link_take_i) begin
@@ -187,7 +200,7 @@ module ag_credit_rx
         urgent_q    <= 1'b0;
       end else begin
         owed_q <= owed_d;
-        if (!(link_take_i && hdr_hold)) begin
+        if (!hdr_kept) begin
           hdr_valid_q <= (best.count != '0) && !decrease;
           hdr_code_q  <= best.cls;
           hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
@@ -228,8 +241,9 @@ module ag_credit_rx
   `AG_ASSERT(FreedOneHot, $onehot0(freed_head_i))
   `AG_ASSERT(FreedDataWithHead, (freed_data_i & ~freed_head_i) == '0)
   `AG_ASSERT(LinkTakeOwes, link_take_i |-> owed_q != '0)
-  `AG_ASSERT(OfferKeptOverLink, link_take_i && hdr_hold |=> hdr_valid_o && $stable
-                                ({hdr_code_o, hdr_count_o}))
+  `AG_ASSERT(OfferKeptOverLink, hdr_kept |=> hdr_valid_o && $stable({hdr_code_o, hdr_count_o}))
+  `AG_ASSERT(ChosenThenTaken, hdr_chosen_i |=> hdr_take_i)
+  `AG_ASSERT(OfferLapsesOverLink, link_take_i && !hdr_kept |=> !hdr_valid_o)
   `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
 
@@ -242,7 +256,8 @@ module ag_credit_rx
   `AG_COVER(TakeWhileInvalid, hdr_take_i && !hdr_valid_o)
   `AG_COVER(HdrTakeWithFree, hdr_taken && hdr_freed)
   `AG_COVER(UrgentRaised, urgent_q)
-  `AG_COVER(LinkWhileOffered, link_take_i && hdr_hold)
+  `AG_COVER(LinkWhileOffered, link_take_i && hdr_hold && !hdr_chosen_i)
+  `AG_COVER(LinkBesideChosen, hdr_kept)
   `AG_COVER(LinkBackWithTake, link_back_i && link_take_i)
 `endif
 

@@ -33,6 +33,7 @@ module ag_flit
     input logic hdr_credit_valid_i,
     input logic [ClassW-1:0] hdr_credit_class_i,
     input logic [CreditW-1:0] hdr_credit_count_i,
+    output logic hdr_credit_chosen_o,  // a payload flit is chosen, hdr_credit_take_o follows
     output logic hdr_credit_take_o,
 
     // CONTROL MESSAGES
@@ -219,6 +220,8 @@ module ag_flit
       .flagged_launch_o  (det_launch_o),
       .flagged_due_o     (det_launch_due_o)
   );
+
+  assign hdr_credit_chosen_o = pack_take;
 
   // STREAM WINDOW
   // A beat accepted in cycle t + 1 is picked in t + 2 and joins the flit chosen next if that comes later.

@@ -21,6 +21,7 @@ module ag_fv_credit
     input logic [Classes-1:0][CountW-1:0] local_cap_i,
     input logic [Classes-1:0] take_i,  // a message leaves the sender
     input logic [Classes-1:0] read_i,  // a message leaves the far store
+    input logic hdr_chosen_i,  // payload flit chosen, its header return taken next cycle
     input logic hdr_take_i,  // header return sent
     input logic link_take_i,  // link credit message staged
     input logic link_send_i,  // staged message sent
@@ -96,6 +97,7 @@ module ag_fv_credit
       .hdr_valid_o      (hdr_valid),
       .hdr_code_o       (hdr_code),
       .hdr_count_o      (hdr_count),
+      .hdr_chosen_i     (hdr_chosen_i),
       .hdr_take_i       (hdr_take_i),
       .link_multi_o     (link_multi),
       .link_urgent_o    (link_urgent),
@@ -145,6 +147,37 @@ module ag_fv_credit
     end
   end
 
+  // AMOUNTS LEFT OUT OF A LINK MESSAGE
+  // Owed at the link take, after a header return taken in that cycle and within the count field, less what
+  // the message carries.
+  logic                         chosen_q;
+  logic [Codes-1:0][CountW-1:0] short_q;
+  logic [Codes-1:0][CountW-1:0] short_d;
+
+  always_comb begin
+    count_t owed_now;
+    for (int unsigned k = 0; k < Codes; k++) begin
+      owed_now = u_rx.owed_q[k];
+      if (hdr_take_i && hdr_valid && 32'(hdr_code) == k) begin
+        owed_now = owed_now - count_t'(hdr_count);
+      end
+      if (owed_now > count_t'({MsgCountW{1'b1}})) begin
+        owed_now = count_t'({MsgCountW{1'b1}});
+      end
+      short_d[k] = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_q <= 1'b0;
+      short_q  <= '0;
+    end else begin
+      chosen_q <= hdr_chosen_i;
+      short_q  <= cold_i ? '0 : short_d;
+    end
+  end
+
   // ENVIRONMENT
   sum_t adv_sum;
 
@@ -160,6 +193,7 @@ module ag_fv_credit
     assume ((read_i & (read_i - 1'b1)) == '0);
     assume (!(link_send_i && link_drop_i));
     if (rst_ni) begin
+      assume (hdr_take_i == chosen_q);
       assume ((take_i & ~eligible) == '0);
       assume (!cold_i || 32'(adv_sum) <= Entries);
       assume (!(cold_i && (take_i != '0 || read_i != '0 || link_take_i || hdr_take_i)));
@@ -172,7 +206,7 @@ module ag_fv_credit
         assume (!cold_i || arrive_i[c] == '0);
       end
     end else begin
-      assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i);
+      assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i && !hdr_chosen_i);
       assume (take_i == '0 && read_i == '0 && arrive_i == '0);
     end
   end
@@ -275,6 +309,12 @@ module ag_fv_credit
         assert (32'(hdr_code) < Classes);
         assert (hdr_count != '0);
         assert (u_rx.owed_q[hdr_code] >= CountW'(hdr_count));
+      end
+
+      // An amount is left out of a link message only when the next header returns it.
+      for (int unsigned k = 0; k < Codes; k++) begin
+        assert (short_q[k] == '0 || (hdr_take_i && hdr_valid && 32'(hdr_code) == k
+                                     && CountW'(hdr_count) >= short_q[k]));
       end
     end
   end
