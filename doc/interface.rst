@@ -482,9 +482,10 @@ Arbitration
 
 Classes that have a message, the credits it needs and room in the flit are served by weighted round robin with
 the weights of ``WEIGHT0`` and ``WEIGHT1``. In one round class ``c`` gets up to its weight of picks, a weight
-of 0 counting as 1, and the round ends when no waiting class has picks left. When the flit being packed has no
-room left, every class with a message and its credits competes for the next flit. One message is taken per
-cycle.
+of 0 counting as 1. A class with a message and its credits that does not fit keeps its picks for the next
+flit, and the round ends only when no class with a message and its credits has picks left. When the flit being
+packed has no room left, every class with a message and its credits competes for the next flit. One message
+is taken per cycle.
 
 Lanes
 -----

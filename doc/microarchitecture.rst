@@ -963,15 +963,23 @@ is taken follows from the packer's answers by the rule given under ``ag_flit`` (
 ``pack_slots_free_i``, a link credit message needs ``pack_link_ok_i``, and a dropped spare message is never
 taken. The packer applies the same rule on its side and reports the result on ``pick_placed_i``, which the
 arbiter only checks. ``pick_spare_o`` tells the packer which staged message the arbiter would drop. The
-room the arbiter plans with is the packer's free slots less the message being taken (free-after). A class is a
-candidate when its queue head is valid, it has the credits it needs and its message fits the free-after room.
-With no room left every class with a message and its credits is a candidate for the next flit. The link credit message is picked first
-when its policy allows, and the weighted round robin serves the rest. The stage marks a link message picked
+room the arbiter plans with is the packer's free slots less the message being taken (free-after). A class
+waits when its queue head is valid and it has the credits it needs. A waiting class is a candidate when its
+message fits the free-after room and the round robin leaves it open. With no room left every waiting class
+fits the next flit. The link credit message is picked first when its policy allows, and the weighted round
+robin serves the rest. The stage marks a link message picked
 for spare room. If the packer then shows more than four free slots while the message is still staged, its flit
 has closed or gone to the sender. When a registered flag shows that a class with its credits had a message
 waiting in the cycle before, the stage drops the message and hands its twelve counts back to the owed
-counters. Otherwise the message opens the next flit. An urgent link message is never dropped. The round robin gives class ``c`` up to
-its weight of picks per round and moves its pointer past every grant, so classes interleave within a round.
+counters. Otherwise the message opens the next flit. An urgent link message is never dropped.
+
+The round robin gives class ``c`` up to its weight of picks per round and moves its pointer past every grant,
+so classes interleave within a round. The round ends only when no waiting class has picks left, whether it
+fits or not. Until then only classes with picks left are open, so a five-slot class that meets a flit tail
+keeps its picks for the next flit even when the tail then stays empty. ``ag_wrr`` forms the open set from the
+waiting set and its own registers, and ``ag_arb`` masks the candidates with it. The waiting set comes from the
+queue heads and the credit mirrors, not from the packer's free slots, so the mask joins the candidates beside
+the fit check rather than after it.
 
 Owed counts are 9 bits per credit code and rise two cycles after a read is picked. The header return (most owed
 code, ties to the lower code, at most 255) and both link message triggers are registered from the previous
@@ -1060,8 +1068,10 @@ We size the defaults on these figures:
 Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
 reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after
 a shared request take, no take during a load. In ``ag_credit_rx`` the header count within the owed count and
-of a code 0 to 11, no owed counter saturation. In ``ag_wrr`` a one-hot grant only to a requester and a grant
-whenever there is a request. In ``ag_arb`` no store overflow, a pick only while the link is up and the message
+of a code 0 to 11, no owed counter saturation, the offer held over a link take only in the cycle a flit is
+chosen and lapsed otherwise, and a header take after every choice. In ``ag_wrr`` a one-hot grant only to an
+open requester, a grant whenever an open requester is there, and requesters only among the waiting
+classes. In ``ag_arb`` no store overflow, a pick only while the link is up and the message
 fits, a link message taken only with ``pack_link_ok_i``, a drop only of a spare link message flagged to the
 packer, no stage transfer beside a kept pick, the packer's ``pick_placed_o`` equal to the arbiter's own
 transfer (stage taken or kept pick taken) in every cycle and low when a spare message is dropped with no

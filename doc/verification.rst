@@ -2057,6 +2057,8 @@ yet are given in the README's known issues.
      - ``LinkBackWithTake``
    * - ``ag_wrr``
      - ``RoundRestart``
+   * - ``ag_wrr``
+     - ``RoundHeldForRoom``
    * - ``ag_arb``
      - ``SharedHeadInUse``
    * - ``ag_arb``
@@ -2323,11 +2325,14 @@ copy breaks the per-class equation and the total across the link in a trace of 8
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
 
-``ag_wrr`` is proved with 3 requesters and 2-bit weights, weights and requests changing freely. Once a
-requester asks, it is granted within (``Num`` - 1) x 2^``WeightW`` - 1 takes by the others, counted from its
-request or the last clear. That is 7 takes here. The bound is reached: the same proof with a bound of 6 fails
-with a trace of 9 cycles. Grants are
-one-hot, go only to requesters and are never empty while one asks. The product's arbiter (9 requesters,
+``ag_wrr`` is proved with 3 requesters and 2-bit weights, weights, waiting classes and requests changing
+freely, with every requester among the waiting classes. Once a requester asks, it is granted within
+(``Num`` - 1) x 2^``WeightW`` - 1 takes by the others, counted from its request or the last clear. That is 7
+takes here. The bound is reached: the same proof with a bound of 6 fails with a trace of 9 cycles. Grants are
+one-hot and go only to open requesters. They are never empty while an open requester asks, or while every
+waiting class asks. In every round a class gets at most its weight of picks (0 counting as 1), and a class
+that waited in every cycle of a round got exactly its weight by the time the next round starts. With the
+round ending once no requester has picks left instead, the last property fails in a trace of 3 cycles. The product's arbiter (9 requesters,
 4-bit weights, a bound of 127 takes) runs the same check in simulation. The proof with 3 requesters and 4-bit
 weights passed in 345 s on the loaded machine and is left out of the target to keep it short.
 
@@ -2354,7 +2359,8 @@ Counterparts in simulation
      - ``ResBound``, ``CapBound``, ``PoolBound``, ``PoolConserved``, ``ReturnWithinOutstanding``, ``BubbleKept``,
        ``EligibleExact`` (``ag_credit_tx``), ``OwedWithinStore``, ``HdrWithinOwed`` (``ag_credit_rx``)
    * - round robin bound
-     - ``GrantWithinBound``, ``GrantOneHot``, ``GrantRequested``, ``GrantWhenRequest``
+     - ``GrantWithinBound``, ``GrantOneHot``, ``GrantRequested``, ``GrantOpen``, ``GrantWhenRequest``,
+       ``RequesterWaits``
 
 The sum across the link (sender, returns in flight and far store) spans both dies and is proved only. No single
 module sees all of its terms, and the top-level testbench does not add them up.

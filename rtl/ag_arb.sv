@@ -219,10 +219,13 @@ module ag_arb
   );
 
   // CANDIDATES
-  // With no room left the flit is about to close, so any message may be picked for the next one.
+  // With no room left the flit is about to close, so any message may be picked for the next one. A waiting
+  // class that does not fit keeps its round robin picks for the next flit, and classes the round robin
+  // holds back are no candidates.
   logic       can_pick;
   class_vec_t waiting;
   class_vec_t fits;
+  class_vec_t wrr_open;
   class_vec_t candidate;
 
   assign can_pick = link_up_i && stage_open && !cold_start_i;
@@ -232,7 +235,7 @@ module ag_arb
       waiting[c] = tx_valid_i[c] && credit_ok[c] && !((c == 32'(CLS_STREAM)) && stream_head.det);
       fits[c]    = (free_after == '0) || (slots_t'(tx_head[c].len) <= free_after);
     end
-    candidate = waiting & fits & {NumClasses{can_pick}};
+    candidate = waiting & fits & wrr_open & {NumClasses{can_pick}};
   end
 
   // OWED CREDITS
@@ -350,9 +353,11 @@ module ag_arb
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (cold_start_i),
+      .wait_i  (waiting),
       .req_i   (candidate),
       .weight_i(weight_i),
       .take_i  (data_pick),
+      .open_o  (wrr_open),
       .grant_o (wrr_grant)
   );
 

@@ -6,10 +6,12 @@ module ag_wrr #(
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
+    input  logic [Num-1:0]              wait_i,    // requesters and those waiting for room
     input  logic [Num-1:0]              req_i,
     input  logic [Num-1:0][WeightW-1:0] weight_i,
     input  logic                        take_i,    // the grant is used this cycle
-    output logic [Num-1:0]              grant_o    // one-hot, nonzero whenever req_i is
+    output logic [Num-1:0]              open_o,    // may be granted this cycle
+    output logic [Num-1:0]              grant_o    // one-hot, nonzero whenever req_i & open_o is
 );
 
   `include "ag_assert.svh"
@@ -22,23 +24,28 @@ module ag_wrr #(
   vec_t              upper_q;  // requesters after the last grant
   vec_t              upper_d;
 
-  // PICK
-  // Requesters with picks left are served first. Once none is left, a new round starts and every
-  // requester takes part.
+  // ROUND END
+  // The round ends only once no waiting class has picks left. A class that waits for room keeps its picks,
+  // and requesters without picks are not granted until then. The open set comes from wait_i and the round
+  // state alone, so it settles before req_i.
   vec_t              has_left;
-  vec_t              in_round;
-  vec_t              pool;
-  vec_t              upper;
   logic              new_round;
 
   always_comb begin
     for (int unsigned i = 0; i < Num; i++) begin
       has_left[i] = left_q[i] != '0;
     end
-    in_round  = req_i & has_left;
-    new_round = in_round == '0;
-    pool      = new_round ? req_i : in_round;
-    upper     = pool & upper_q;
+    new_round = (wait_i & has_left) == '0;
+    open_o    = has_left | {Num{new_round}};
+  end
+
+  // PICK
+  vec_t pool;
+  vec_t upper;
+
+  always_comb begin
+    pool  = req_i & open_o;
+    upper = pool & upper_q;
     if (upper != '0) begin
       grant_o = upper & (~upper + vec_t'(1));
     end else begin
@@ -80,7 +87,7 @@ module ag_wrr #(
 `ifndef SYNTHESIS
   // Takes by the others while a requester waits, counted from its request or the last clear. Without picks
   // left it waits for the others to use theirs, fewer than 2^WeightW each, and then for its turn in the new
-  // round.
+  // round. Holding a round open for a class that waits for room adds no take.
   localparam int unsigned WaitBound = (Num - 1) * (2 ** WeightW) - 1;
 
   logic [Num-1:0][15:0] wait_q;
@@ -105,8 +112,11 @@ module ag_wrr #(
 
   `AG_ASSERT(GrantOneHot, $onehot0(grant_o))
   `AG_ASSERT(GrantRequested, (grant_o & ~req_i) == '0)
-  `AG_ASSERT(GrantWhenRequest, (req_i != '0) |-> (grant_o != '0))
+  `AG_ASSERT(GrantOpen, (grant_o & ~open_o) == '0)
+  `AG_ASSERT(GrantWhenRequest, ((req_i & open_o) != '0) |-> (grant_o != '0))
+  `AG_ASSERT(RequesterWaits, (req_i & ~wait_i) == '0)
   `AG_COVER(RoundRestart, take_i && new_round && (req_i != '0))
+  `AG_COVER(RoundHeldForRoom, ((wait_i & ~has_left) != '0) && ((wait_i & has_left & ~req_i) != '0))
 `endif
 
 endmodule
