@@ -2113,9 +2113,13 @@ yet are given in the README's known issues.
    * - ``ag_credit_rx``
      - ``LinkWhileOffered``
    * - ``ag_credit_rx``
+     - ``LinkBesideChosen``
+   * - ``ag_credit_rx``
      - ``LinkBackWithTake``
    * - ``ag_wrr``
      - ``RoundRestart``
+   * - ``ag_wrr``
+     - ``RoundHeldForRoom``
    * - ``ag_arb``
      - ``SharedHeadInUse``
    * - ``ag_arb``
@@ -2344,9 +2348,10 @@ and class 2 for a coherence request class with a data code.
 
 The harness adds the far store as a count per class, the header returns, a staged link credit message that is
 either sent or dropped and owed again, and returns in flight that reach the sender at any later cycle in any
-split. A cold start may come at any time. It loads any advertisement whose reservations and pool add up to at
-most ``Entries`` and clears the far side. The sender takes only eligible credits, one message per cycle, and a
-message counts in the far store from the cycle it is taken. The proof shows that:
+split. A payload flit may be chosen in any cycle, and its header take follows in the next. A cold start may
+come at any time. It loads any advertisement whose reservations and pool add up to at most ``Entries`` and
+clears the far side. The sender takes only eligible credits, one message per cycle, and a message counts in
+the far store from the cycle it is taken. The proof shows that:
 
 * per class, the credits in use at the sender (reserved credits taken plus shared entries held) equal the
   far store's messages plus the credits owed, staged, in flight and in the sender's return register, so
@@ -2357,7 +2362,12 @@ message counts in the far store from the cycle it is taken. The proof shows that
   total, so the far store never overflows,
 * ``eligible_o`` equals the eligibility computed directly from the counts, and a request class takes a
   shared credit only while at least one further pool credit stays free (the bubble rule),
-* owed counts stay within the far store and a header return never offers more than is owed.
+* owed counts stay within the far store and a header return never offers more than is owed,
+* an amount is left out of a link credit message, beyond the count field's limit, only when the header take
+  of the next cycle returns at least that amount of the same code.
+
+With the offer kept over every link take, as if a flit were chosen in each, the step fails on the last
+property.
 
 The per-class equations carry the induction. Without the total across the link and the bound of the far store's
 sum, the step still passes at 4 entries, so both follow from them. The proof passes by k-induction of depth 1
@@ -2376,11 +2386,14 @@ copy breaks the per-class equation and the total across the link in a trace of 8
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
 
-``ag_wrr`` is proved with 3 requesters and 2-bit weights, weights and requests changing freely. Once a
-requester asks, it is granted within (``Num`` - 1) x 2^``WeightW`` - 1 takes by the others, counted from its
-request or the last clear. That is 7 takes here. The bound is reached: the same proof with a bound of 6 fails
-with a trace of 9 cycles. Grants are
-one-hot, go only to requesters and are never empty while one asks. The product's arbiter (9 requesters,
+``ag_wrr`` is proved with 3 requesters and 2-bit weights, weights, waiting classes and requests changing
+freely, with every requester among the waiting classes. Once a requester asks, it is granted within
+(``Num`` - 1) x 2^``WeightW`` - 1 takes by the others, counted from its request or the last clear. That is 7
+takes here. The bound is reached: the same proof with a bound of 6 fails with a trace of 9 cycles. Grants are
+one-hot and go only to open requesters. They are never empty while an open requester asks, or while every
+waiting class asks. In every round a class gets at most its weight of picks (0 counting as 1), and a class
+that waited in every cycle of a round got exactly its weight by the time the next round starts. With the
+round ending once no requester has picks left instead, the last property fails in a trace of 3 cycles. The product's arbiter (9 requesters,
 4-bit weights, a bound of 127 takes) runs the same check in simulation. The proof with 3 requesters and 4-bit
 weights passed in 345 s on the loaded machine and is left out of the target to keep it short.
 
@@ -2407,7 +2420,8 @@ Counterparts in simulation
      - ``ResBound``, ``CapBound``, ``PoolBound``, ``PoolConserved``, ``ReturnWithinOutstanding``, ``BubbleKept``,
        ``EligibleExact`` (``ag_credit_tx``), ``OwedWithinStore``, ``HdrWithinOwed`` (``ag_credit_rx``)
    * - round robin bound
-     - ``GrantWithinBound``, ``GrantOneHot``, ``GrantRequested``, ``GrantWhenRequest``
+     - ``GrantWithinBound``, ``GrantOneHot``, ``GrantRequested``, ``GrantOpen``, ``GrantWhenRequest``,
+       ``RequesterWaits``
 
 The sum across the link (sender, returns in flight and far store) spans both dies and is proved only. No single
 module sees all of its terms, and the top-level testbench does not add them up.
