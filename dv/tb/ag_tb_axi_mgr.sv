@@ -63,6 +63,7 @@ module ag_tb_axi_mgr
   int unsigned window;           // bytes per address window, small so reads meet written data
   int unsigned long_pct;         // INCR bursts of up to 64 beats
   int unsigned narrow_pct;
+  int beat_size;                 // AxSIZE of every transaction, below 0 for a random size
   int unsigned fixed_pct;
   int unsigned wrap_pct;
   int unsigned err_pct;          // addresses the memory answers with DECERR
@@ -110,6 +111,7 @@ module ag_tb_axi_mgr
     window = 16384;
     long_pct = 5;
     narrow_pct = 30;
+    beat_size = -1;
     fixed_pct = 10;
     wrap_pct = 15;
     err_pct = 3;
@@ -205,7 +207,8 @@ module ag_tb_axi_mgr
     txn.dir = Dir;
     txn.write = write;
     txn.id = 8'(($urandom % id_count) * 37 + Dir * 11);
-    txn.size = ($urandom % 100 < narrow_pct) ? 3'($urandom % 7) : 3'd6;
+    if (beat_size >= 0) txn.size = 3'(beat_size);
+    else txn.size = ($urandom % 100 < narrow_pct) ? 3'($urandom % 7) : 3'd6;
     bytes = 64'd1 << txn.size;
     pick = $urandom % 100;
     txn.burst = (pick < fixed_pct) ? AxiFixed : (pick < fixed_pct + wrap_pct) ? AxiWrap : AxiIncr;
