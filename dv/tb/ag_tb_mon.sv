@@ -6,7 +6,8 @@ module ag_tb_mon
 ) (
   input logic                           clk_i,
   input logic                           rst_ni,
-  input logic [NumLanes-1:0][LaneW-1:0] lane_i
+  input logic [NumLanes-1:0][LaneW-1:0] lane_i,
+  input logic [NumCreditCodes-1:0]      delivered_i   // credit codes of the messages the sending die delivered
 );
 
   typedef enum int {
@@ -301,6 +302,7 @@ module ag_tb_mon
       tb_msgs_new[Dir][c] = 0;
       tb_credits_back[Dir][c] = 0;
     end
+    owed_restart();
   endfunction
 
   function automatic int unsigned seq_behind(input logic [SeqW-1:0] seq);
@@ -337,11 +339,17 @@ module ag_tb_mon
   function automatic void count_flit(input flit_hdr_t hdr, input int unsigned head_slot[$]);
     logic [7:0] head;
     logic [7:0] count;
+    int unsigned link_count[NumCreditCodes];
+    bit link_seen;
+    link_seen = 0;
+    for (int k = 0; k < NumCreditCodes; k++) link_count[k] = 0;
     for (int i = 0; i < head_slot.size(); i++) begin
       head = flit_byte(slot_byte(head_slot[i], 0));
       if (head[3:0] == CLS_LINK) begin
+        link_seen = 1;
         for (int k = 0; k < NumCreditCodes; k++) begin
           count = flit_byte(slot_byte(head_slot[i], 2 + k));
+          link_count[k] += int'(count);
           add_credit(k, int'(count));
         end
       end else begin
@@ -355,6 +363,7 @@ module ag_tb_mon
       end
     end
     if (hdr.credit_count != 0) add_credit(int'(hdr.credit_class), int'(hdr.credit_count));
+    if (link_seen) owed_verify(hdr, link_count);
   endfunction
 
   // credits returned on a code never exceed the messages sent the other way that owe them
@@ -365,6 +374,96 @@ module ag_tb_mon
     if (tb_credits_back[Dir][cls] > tb_msgs_new[1-Dir][cls])
       mon_error($sformatf("flit %0d: %0d credits of class %0d returned in all, only %0d messages of it were sent",
                           flits, tb_credits_back[Dir][cls], cls, tb_msgs_new[1-Dir][cls]));
+  endfunction
+
+  // OWED CREDITS
+  // The sending die owes one credit on a code for every message its ports deliver. A credit link message
+  // carries every counter in full, less only what the header of the payload flit chosen in the cycle of its
+  // pick returns, and that flit goes out ahead of it. The returns of the earlier flits and the link messages
+  // of this one therefore cover every message delivered before the link message was made. The header of the
+  // link message's own flit is chosen later and does not count.
+  //
+  // Make time. The link message goes into the flit being packed, or opens the next one when that closes
+  // first. That flit can wait behind a closed flit, the flit on the lanes and a control flit, so the launch
+  // comes at most four flit times and the transmit pipeline after the pick. We allow 16 cycles for the
+  // pipeline and control words. A port delivers a message only after it has been read out of the receive
+  // buffer, so the deliveries up to that lag before the launch were owed when the link message was made.
+  localparam int unsigned OwedHistory = 256;
+  localparam int unsigned OwedFlits = 4;
+  localparam int unsigned OwedPipe = 16;
+  localparam int unsigned OwedShown = 8;         // failures reported in full
+  localparam int unsigned OwedMost = 255;        // a larger counter is carried in part
+
+  bit owed_check;
+  int unsigned delivered_count[NumCreditCodes];
+  int unsigned delivered_log[OwedHistory][NumCreditCodes];   // delivered_count at the end of each cycle
+  int unsigned owed_messages;                     // link messages checked
+  int unsigned owed_failures;
+  int unsigned owed_largest[NumCreditCodes];      // largest count a link message carried per code
+
+  initial begin
+    owed_check = 0;
+    owed_messages = 0;
+    owed_failures = 0;
+    owed_restart();
+  end
+
+  function automatic void owed_restart();
+    for (int k = 0; k < NumCreditCodes; k++) begin
+      delivered_count[k] = 0;
+      owed_largest[k] = 0;
+      for (int t = 0; t < OwedHistory; t++) delivered_log[t][k] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned owed_slot(input longint unsigned at);
+    return int'(at % longint'(OwedHistory));
+  endfunction
+
+  function automatic void owed_deliver(input logic [NumCreditCodes-1:0] codes);
+    for (int k = 0; k < NumCreditCodes; k++) begin
+      if (codes[k]) delivered_count[k]++;
+      delivered_log[owed_slot(now)][k] = delivered_count[k];
+    end
+  endfunction
+
+  function automatic int unsigned owed_lag();
+    return OwedFlits * 4 * (16 / width) + OwedPipe;
+  endfunction
+
+  function automatic void owed_verify(input flit_hdr_t hdr, input int unsigned link_count[NumCreditCodes]);
+    longint unsigned cutoff;
+    int unsigned least[NumCreditCodes];
+    int unsigned back[NumCreditCodes];
+    int unsigned header[NumCreditCodes];
+    string counts;
+    bit short;
+    for (int k = 0; k < NumCreditCodes; k++)
+      if (link_count[k] > owed_largest[k]) owed_largest[k] = link_count[k];
+    if (!owed_check) return;
+    owed_messages++;
+
+    cutoff = (flit_start > longint'(owed_lag())) ? flit_start - longint'(owed_lag()) : 0;
+    counts = "";
+    short = 0;
+    for (int k = 0; k < NumCreditCodes; k++) begin
+      least[k] = (cutoff == 0) ? 0 : delivered_log[owed_slot(cutoff)][k];
+      header[k] = (hdr.credit_count != 0 && int'(hdr.credit_class) == k) ? int'(hdr.credit_count) : 0;
+      back[k] = tb_credits_back[Dir][k] - header[k];
+      counts = {counts, $sformatf("%s%0d", (k == 0) ? "" : ",", link_count[k])};
+      if (back[k] < least[k] && link_count[k] < OwedMost) short = 1;
+    end
+    if (!short) return;
+
+    owed_failures++;
+    if (owed_failures > OwedShown) return;
+    for (int k = 0; k < NumCreditCodes; k++)
+      if (back[k] < least[k] && link_count[k] < OwedMost)
+        mon_error($sformatf({"flit %0d at cycle %0d: credit link message carries %0d on code %0d (codes 0 to 11: %s, ",
+                             "header %0d on code %0d). %0d messages of code %0d were delivered by cycle %0d, and ",
+                             "the earlier flits and the link message return %0d, %0d short"}, flits, flit_start,
+                            link_count[k], k, counts, hdr.credit_count, hdr.credit_class, least[k], k, cutoff,
+                            back[k], least[k] - back[k]));
   endfunction
 
   function automatic void replay_payload(input flit_hdr_t hdr, input int unsigned msgs,
@@ -757,6 +856,7 @@ module ag_tb_mon
 
     word = lane_i;
     now++;
+    owed_deliver(delivered_i);
     since_marker++;
     off_flit = (mode == MON_FLIT) ? 0 : off_flit + 1;
 

@@ -51,20 +51,25 @@ module ag_tb_top;
     .b_sb_rx_data_o (sb_rx_data[DieB])
   );
 
+  // credit codes of the messages each die's ports deliver, one bit per code and cycle
+  logic [NumCreditCodes-1:0] delivered[NumDies];
+
   ag_tb_mon #(
     .Dir(0)
   ) u_mon_ab (
-    .clk_i (clk),
-    .rst_ni(rst_n[DieA]),
-    .lane_i(lane_tx[DieA])
+    .clk_i      (clk),
+    .rst_ni     (rst_n[DieA]),
+    .lane_i     (lane_tx[DieA]),
+    .delivered_i(delivered[DieA])
   );
 
   ag_tb_mon #(
     .Dir(1)
   ) u_mon_ba (
-    .clk_i (clk),
-    .rst_ni(rst_n[DieB]),
-    .lane_i(lane_tx[DieB])
+    .clk_i      (clk),
+    .rst_ni     (rst_n[DieB]),
+    .lane_i     (lane_tx[DieB]),
+    .delivered_i(delivered[DieB])
   );
 
   // DIES
@@ -372,6 +377,20 @@ module ag_tb_top;
         .has_data_i(c_rx_has_data[c]),
         .data_i    (c_rx_data[c])
       );
+    end
+
+    // DELIVERIES BY CREDIT CODE
+    // Requests arrive on the manager port and responses on the subordinate port. An abort beat of the stream
+    // comes from the die itself and owes nothing.
+    assign delivered[die][CLS_AW] = m_awvalid && m_awready;
+    assign delivered[die][CLS_W] = m_wvalid && m_wready;
+    assign delivered[die][CLS_AR] = m_arvalid && m_arready;
+    assign delivered[die][CLS_R] = s_rvalid && s_rready;
+    assign delivered[die][CLS_B] = s_bvalid && s_bready;
+    assign delivered[die][CLS_STREAM] = m_tvalid && m_tready && !(m_tlast && m_tkeep == '0);
+    for (genvar c = 0; c < 3; c++) begin : g_coh_owed
+      assign delivered[die][int'(CLS_CREQ)+c] = c_rx_valid[c] && c_rx_ready[c];
+      assign delivered[die][int'(CLS_CREQ)+c+3] = c_rx_valid[c] && c_rx_ready[c] && c_rx_has_data[c];
     end
 
     // PORT CHECKS
