@@ -468,6 +468,10 @@ class ag_tb_tests;
   // retrain triggers and arbiter weights
   `include "tests/ag_tb_test_retrain_cause.svh"
   `include "tests/ag_tb_test_wrr.svh"
+  `include "tests/ag_tb_test_wrr_mixed.svh"
+
+  // credit link messages
+  `include "tests/ag_tb_test_link_credit.svh"
 
   // directed coverage
   `include "tests/ag_tb_test_mailbox.svh"
@@ -629,6 +633,11 @@ class ag_tb_tests;
       "marker_retrain":  test_marker_retrain();
       "replay_limit":    test_replay_limit();
       "wrr_share":       test_wrr_share();
+      "wrr_mixed":       test_wrr_mixed();
+
+      // credit link messages
+      "link_credit_x16": test_link_credit(WIDTH_X16);
+      "link_credit_x4":  test_link_credit(WIDTH_X4);
 
       // credit mirror
       "regs_mirror":     test_regs_mirror();
