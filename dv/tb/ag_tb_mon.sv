@@ -364,6 +364,10 @@ module ag_tb_mon
     end
     if (hdr.credit_count != 0) add_credit(int'(hdr.credit_class), int'(hdr.credit_count));
     if (link_seen) owed_verify(hdr, link_count);
+    header_code[1] = header_code[0];
+    header_count[1] = header_count[0];
+    header_code[0] = int'(hdr.credit_class);
+    header_count[0] = int'(hdr.credit_count);
   endfunction
 
   // credits returned on a code never exceed the messages sent the other way that owe them
@@ -388,11 +392,28 @@ module ag_tb_mon
   // comes at most four flit times and the transmit pipeline after the pick. We allow 16 cycles for the
   // pipeline and control words. A port delivers a message only after it has been read out of the receive
   // buffer, so the deliveries up to that lag before the launch were owed when the link message was made.
+  //
+  // Pairs. A coherence message with data owes on its class code and on that code plus 3 when it is read out,
+  // and a class is read out in the order its port delivers. The returns up to a link message on the two codes
+  // must therefore fit one prefix of the class's messages. Headers of the two flits before may have been
+  // chosen after the pick and add to either code, so each code gets that much slack below. This needs no
+  // bound on the make time.
   localparam int unsigned OwedHistory = 256;
   localparam int unsigned OwedFlits = 4;
   localparam int unsigned OwedPipe = 16;
   localparam int unsigned OwedShown = 8;         // failures reported in full
   localparam int unsigned OwedMost = 255;        // a larger counter is carried in part
+  localparam int unsigned NumCohClasses = 3;
+
+  typedef struct {
+    longint unsigned at;
+    int unsigned flit;
+    int unsigned cls;                              // coherence class, 0 to 2
+    int unsigned head_low;
+    int unsigned head_high;
+    int unsigned data_low;
+    int unsigned data_high;
+  } owed_pair_t;
 
   bit owed_check;
   int unsigned delivered_count[NumCreditCodes];
@@ -400,11 +421,21 @@ module ag_tb_mon
   int unsigned owed_messages;                     // link messages checked
   int unsigned owed_failures;
   int unsigned owed_largest[NumCreditCodes];      // largest count a link message carried per code
+  int unsigned owed_urgency[NumCreditCodes];      // count that makes a link message urgent, 0 when unknown
+  int unsigned pair_data[NumCohClasses][$];       // data messages among the first n of a coherence class
+  owed_pair_t pair_wait[$];                       // pair checks waiting for the class's deliveries
+  int unsigned pair_checked;
+  int unsigned header_code[2];                    // headers of the last two new payload flits, latest first
+  int unsigned header_count[2];
+  int unsigned owed_urgent;                       // link messages carrying at least that count on a code
 
   initial begin
     owed_check = 0;
     owed_messages = 0;
     owed_failures = 0;
+    owed_urgent = 0;
+    pair_checked = 0;
+    for (int k = 0; k < NumCreditCodes; k++) owed_urgency[k] = 0;
     owed_restart();
   end
 
@@ -414,6 +445,15 @@ module ag_tb_mon
       owed_largest[k] = 0;
       for (int t = 0; t < OwedHistory; t++) delivered_log[t][k] = 0;
     end
+    for (int c = 0; c < NumCohClasses; c++) begin
+      pair_data[c].delete();
+      pair_data[c].push_back(0);
+    end
+    pair_wait.delete();
+    for (int i = 0; i < 2; i++) begin
+      header_code[i] = 0;
+      header_count[i] = 0;
+    end
   endfunction
 
   function automatic int unsigned owed_slot(input longint unsigned at);
@@ -421,9 +461,34 @@ module ag_tb_mon
   endfunction
 
   function automatic void owed_deliver(input logic [NumCreditCodes-1:0] codes);
+    int unsigned head;
+    int unsigned data;
     for (int k = 0; k < NumCreditCodes; k++) begin
       if (codes[k]) delivered_count[k]++;
       delivered_log[owed_slot(now)][k] = delivered_count[k];
+    end
+    for (int c = 0; c < NumCohClasses; c++)
+      if (codes[int'(CLS_CREQ)+c]) pair_data[c].push_back(pair_data[c][$] + int'(codes[int'(CLS_CREQ)+c+CohDataCode]));
+
+    // pair checks whose messages have all been delivered
+    for (int i = pair_wait.size() - 1; i >= 0; i--) begin
+      if (pair_wait[i].head_high >= pair_data[pair_wait[i].cls].size()) continue;
+      pair_checked++;
+      head = pair_wait[i].head_high;
+      data = pair_data[pair_wait[i].cls][head];
+      if (data < pair_wait[i].data_low)
+        mon_error($sformatf({"flit %0d at cycle %0d: link message returns up to %0d head credits of coherence class ",
+                             "%0d, whose first %0d messages hold %0d with data, but at least %0d of its data credits"},
+                            pair_wait[i].flit, pair_wait[i].at, head, int'(CLS_CREQ) + pair_wait[i].cls, head, data,
+                            pair_wait[i].data_low));
+      head = pair_wait[i].head_low;
+      data = pair_data[pair_wait[i].cls][head];
+      if (data > pair_wait[i].data_high)
+        mon_error($sformatf({"flit %0d at cycle %0d: link message returns up to %0d data credits of coherence class ",
+                             "%0d, but at least %0d of its head credits, and its first %0d messages hold %0d with data"},
+                            pair_wait[i].flit, pair_wait[i].at, pair_wait[i].data_high, int'(CLS_CREQ) +
+                            pair_wait[i].cls, head, head, data));
+      pair_wait.delete(i);
     end
   endfunction
 
@@ -442,6 +507,11 @@ module ag_tb_mon
       if (link_count[k] > owed_largest[k]) owed_largest[k] = link_count[k];
     if (!owed_check) return;
     owed_messages++;
+    for (int k = 0; k < NumCreditCodes; k++)
+      if (owed_urgency[k] != 0 && link_count[k] >= owed_urgency[k]) begin
+        owed_urgent++;
+        break;
+      end
 
     cutoff = (flit_start > longint'(owed_lag())) ? flit_start - longint'(owed_lag()) : 0;
     counts = "";
@@ -452,6 +522,28 @@ module ag_tb_mon
       back[k] = tb_credits_back[Dir][k] - header[k];
       counts = {counts, $sformatf("%s%0d", (k == 0) ? "" : ",", link_count[k])};
       if (back[k] < least[k] && link_count[k] < OwedMost) short = 1;
+    end
+
+    // head and data codes of each coherence class, checked once the class has delivered enough
+    for (int c = 0; c < NumCohClasses; c++) begin
+      int unsigned head_code;
+      int unsigned data_code;
+      int unsigned head_slack;
+      int unsigned data_slack;
+      head_code = int'(CLS_CREQ) + c;
+      data_code = head_code + CohDataCode;
+      if (link_count[head_code] >= OwedMost || link_count[data_code] >= OwedMost) continue;
+      head_slack = 0;
+      data_slack = 0;
+      for (int i = 0; i < 2; i++) begin
+        if (header_code[i] == head_code) head_slack += header_count[i];
+        if (header_code[i] == data_code) data_slack += header_count[i];
+      end
+      pair_wait.push_back('{at: flit_start, flit: flits, cls: c,
+                            head_low: (back[head_code] > head_slack) ? back[head_code] - head_slack : 0,
+                            head_high: back[head_code],
+                            data_low: (back[data_code] > data_slack) ? back[data_code] - data_slack : 0,
+                            data_high: back[data_code]});
     end
     if (!short) return;
 
