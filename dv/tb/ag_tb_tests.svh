@@ -636,8 +636,9 @@ class ag_tb_tests;
       "wrr_mixed":       test_wrr_mixed();
 
       // credit link messages
-      "link_credit_x16": test_link_credit(WIDTH_X16);
-      "link_credit_x4":  test_link_credit(WIDTH_X4);
+      "link_credit_x16": test_link_credit(WIDTH_X16, 0);
+      "link_credit_x4":  test_link_credit(WIDTH_X4, 0);
+      "link_credit_x4_reset": test_link_credit(WIDTH_X4, -1);
 
       // credit mirror
       "regs_mirror":     test_regs_mirror();

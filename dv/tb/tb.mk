@@ -103,7 +103,7 @@ TB_TESTS += counts_clean:701 counts_crc:702
 TB_TESTS += marker_retrain:711 replay_limit:712 wrr_share:713
 
 # shares of one- and five-slot classes, and the counts of credit link messages under deterministic streams
-TB_TESTS += wrr_mixed:721 link_credit_x16:722 link_credit_x4:723
+TB_TESTS += wrr_mixed:721 link_credit_x16:722 link_credit_x4:723 link_credit_x4_reset:724
 
 # credit mirror registers
 TB_TESTS += regs_mirror:173
