@@ -678,6 +678,28 @@ rounds and two part rounds. The class count ``n`` and the total ``N`` must there
 others take at most ``2 (S - w)`` picks. The wire adds up to the message cap less one at each end, because the
 specification does not fix the slot order of different classes within one flit.
 
+``wrr_mixed`` applies the same bound to one- and five-slot classes together. Die A keeps W, R, the stream and
+the three coherence classes without data waiting, and ``S`` is the sum over those six. A five-slot message
+that does not fit the room left keeps its picks for the next flit, so the rounds are unchanged. AW waits now
+and then and takes picks of its own, which leave the others' picks per round alone, so it is counted in
+neither ``n`` nor ``N``. The test does not check the rate, because a flit of four messages holds at most two
+five-slot ones and its tail can go out empty.
+
+The wire monitors check every credit link message against the credits owed by its sender (``owed_check``).
+The testbench counts the messages each die's ports deliver by credit code. Two rules follow from Returns:
+
+* Timing. The returns of the earlier payload flits and the link messages of the flit must cover every message
+  delivered at least four flit times and 16 cycles before the flit's first word, which bounds the pick of the
+  link message to its launch. The flit's own header does not count, because the header that may take a
+  counter from a link message belongs to the flit chosen in the cycle of the pick, which goes out earlier.
+* Pairs. A coherence message with data owes on its class code and on that code plus 3, and a class is read
+  out in delivery order. The returns on the two codes up to a link message must fit one prefix of the class's
+  messages, with the headers of the two flits before as slack. This rule needs no timing bound.
+
+A count of 255 is exempt from both. ``link_credit_x16`` and ``link_credit_x4`` set the shared caps of every
+class but the stream to zero on both dies, so that two credits owed make a link message urgent.
+``link_credit_x4_reset`` keeps the reset credits, with which link messages go out for spare room only.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 8 54 22
@@ -709,6 +731,26 @@ specification does not fix the slot order of different classes within one flit.
        0.95 messages per cycle in all (the rate table), each class's share within the bound above and its
        longest wait within ``2 (S - w) + 6`` messages of the others, then every message delivered
      - messages, share and weight share, longest wait and bound per class
+   * - ``wrr_mixed``
+     - 721
+     - x16, 4-cycle wire, reset credits, every far port ready. Die A writes 256-beat bursts of 16 bytes,
+       die B reads 64-beat bursts from die A's memory at 2 cycles of latency, die A's stream and coherence
+       (without data) at full rate. Weights 3, 6, 0, 12, 0, 11, 4, 13, 0 (classes 0 to 8), then 1, 9, 0,
+       2, 0, 5, 3, 0, 7, written to die A and read back. Per set, a window of 8,000 cycles after 2,000 to
+       settle: each waiting class's picks within the bound above, then every transfer delivered
+     - picks and expected picks per class, cycles each source was held at its port, AW picks
+   * - ``link_credit_x16``, ``link_credit_x4``
+     - 722, 723
+     - 4-cycle wire, deterministic mode on both dies at the lowest allowed ``DET_N``, flagged streams both
+       ways, coherence at half rate with data half of the time, AXI at 3% both ways, shared caps zero but
+       for the stream, 20,000 cycles. Every link message passes both rules above, at least 100 link messages
+       and 100 pair checks each way, at least one urgent link message each way, no late flagged beat, clean
+       lanes
+     - link messages, pair checks and urgent link messages per direction, largest count per code
+   * - ``link_credit_x4_reset``
+     - 724
+     - as ``link_credit_x4`` with the reset credits and no urgency required
+     - as above
 
 Deterministic latency
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1011,9 +1053,10 @@ Limits
   saturation. The APB driver always writes all four byte strobes, so byte-strobe writes are not tested.
 * The AXI first-cycle access comes one cycle after the release of ``rst_ni``, the earliest cycle in which AXI
   lets a manager drive a valid. The stream and coherence sources may already show a transfer in reset.
-* ``wrr_share`` weighs the three coherence classes with one-slot messages at x16 only. Weights of the AXI and
-  stream classes, classes of different message lengths competing for the room left in a flit, and the
-  narrower widths are not tested at the top level.
+* ``wrr_share`` and ``wrr_mixed`` weigh the classes at x16 only, and no test weighs AR and B or classes
+  short of credits. The narrower widths are not tested at the top level.
+* The timing rule for link messages rests on a bound of four flit times and 16 cycles from the pick to the
+  launch, which the specification does not give. The pair rule covers only the coherence codes.
 * ``replay_limit`` runs at the reset limit of 8 with the replay timeout never reached, so the restarts come from
   naks alone. A limit of 0 (trigger off) and restarts by timeout are not tested against the limit.
 
