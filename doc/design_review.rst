@@ -425,3 +425,69 @@ settings reaches the stream units from the second cycle after its access cycle, 
      - low
      - Comment corrected.
      - None needed.
+
+Review of the nak vote, link-up restart and round robin changes
+---------------------------------------------------------------
+
+These faults were found in the design after the integration review, each with a failing case, and fixed in
+the RTL. The specification's Lanes, Replay, Flit format, Returns and Arbitration sections changed with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - L1
+     - Two bit errors on logical lane 0 of a nak word, at the same position of the sequence and check bytes,
+       give a consistent wrong pair. The sender took the sequence from the lowest lane with a right check
+       byte, so one lane outvoted fifteen, freed flits that never arrived and stalled the link for good.
+     - high
+     - A nak word names a sequence only when more than half of the active lanes carry it with a right check
+       byte, and is ignored otherwise. The flit-mode bit of a marker, which the per-lane check does not
+       cover and which was also read from one lane, is taken by the same majority.
+     - ``nak_lanes_x16``, ``nak_lanes_x8``, ``nak_lanes_x4`` (lane 0 wrong, half the lanes wrong, one lane
+       right), the lane testbench's ``vote`` and ``nak`` cases
+   * - L2
+     - At a warm link-up the restart from the peer's expected sequence reached the send pointer two cycles
+       after the up flag rose, so the first flits with the up flag named the old send pointer and a resent
+       flit staged before the drop could go out ahead of the restart. The peer saw a gap and naked, or naked
+       an idle flit's sequence although nothing was lost.
+     - medium
+     - ``ag_replay`` gives the send path its own up flag, set from the second cycle after the die's up flag
+       rises. Flits carry the up flag, a non-zero ack kind and payload only under it.
+     - ``linkup_restart_x16``, ``linkup_restart_x8``, the wire monitor's warm link-up rule in every top-level
+       test, the replay testbench's ``linkup_restart``
+   * - L3
+     - ``AM_INTERVAL`` lowered while the link is disabled ended the missing-marker timer of the receive lanes
+       still draining the peer's words, so every active lane counted a marker error.
+     - low
+     - The receive lanes keep their own copy of ``AM_INTERVAL``, loaded and held with the lane maps.
+     - ``marker_drain``, ``marker_drain_wires``, ``marker_drain_late``, the lane testbench's
+       ``drain_interval``
+   * - L4
+     - A credit link message left out the header return on offer even when no payload flit took it. The
+       owed amount then waited for a later header, and an urgent link message could leave out the very
+       counter that made it urgent.
+     - medium
+     - An amount is left out only in the cycle a payload flit is chosen, whose header returns it. Returns
+       says that the header takes its amount first.
+     - ``link_credit_x16``, ``link_credit_x4``, the wire monitor's check of every credit link message
+   * - L5
+     - When the one-slot classes had used their picks and one to four slots were left, a new round started
+       and reset the picks of the five-slot classes, so W, R and the stream got far less than their weights.
+     - medium
+     - A class with a message and its credits that does not fit keeps its picks for the next flit, and a
+       round ends only when no such class has picks left.
+     - ``wrr_mixed`` (two weight sets), ``wrr_share``, the round robin proof
+   * - L6
+     - The layout budgets of the kept-slot window loop, from the stream queue head through ``ag_arb``,
+       ``ag_flit_pack`` and ``ag_flit`` back into ``ag_stream``, added up to 3,750 ps against the 3,125 ps
+       period, so every cut could pass while the assembled path failed.
+     - medium
+     - ``next_free_o`` of ``ag_flit_pack`` and ``det_slot_i`` of ``ag_stream`` are chain ports whose crossing
+       times sum to the period with ``ag_flit``'s compare, and ``make synth`` times the assembled path.
+     - ``make pnr`` of ``ag_flit_pack``, ``ag_stream`` and ``ag_arb``, ``make synth`` (``kept_window``)

@@ -1138,7 +1138,8 @@ the receiver takes (good, with the up flag), ``L`` the cycle of the first word o
 cycles), the nak decision is cycle ``L + D + W + 2``, and the first resent word must appear by cycle
 ``L + D + W + 2 + R + 8``. This holds also when the nak word waits behind a control flit, which happens while
 up when the decision falls while a sync or sync acknowledge of the receiving die is between its stamp and its
-launch.
+launch. It assumes the nak word arrives readable. A nak word that the sender ignores (see Lanes) is repeated
+by the nak timer and the header naks, so the bound then grows by up to ``NAK_TIMER`` cycles.
 
 Stream port
 -----------
