@@ -2041,6 +2041,10 @@ yet are given in the README's known issues.
      - ``DestripeNakMidBeat``
    * - ``ag_lane_destripe``
      - ``DestripeMarkerError``
+   * - ``ag_lane_destripe``
+     - ``DestripeNakIgnored``
+   * - ``ag_lane_destripe``
+     - ``DestripeFlitOutvoted``
    * - ``ag_train_rtt``
      - ``PingRetried``
    * - ``ag_train``
