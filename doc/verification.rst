@@ -749,7 +749,7 @@ class but the stream to zero on both dies, so that two credits owed make a link 
      - link messages, pair checks and urgent link messages per direction, largest count per code
    * - ``link_credit_x4_reset``
      - 724
-     - as ``link_credit_x4`` with the reset credits and no urgency required
+     - as ``link_credit_x4`` with the reset credits, 40,000 cycles and no urgency required
      - as above
 
 Deterministic latency

@@ -485,7 +485,8 @@ module ag_tb_mon
       data = pair_data[pair_wait[i].cls][head];
       if (data > pair_wait[i].data_high)
         mon_error($sformatf({"flit %0d at cycle %0d: link message returns up to %0d data credits of coherence class ",
-                             "%0d, but at least %0d of its head credits, and its first %0d messages hold %0d with data"},
+                             "%0d, but at least %0d of its head credits, and its first %0d messages hold %0d ",
+                             "with data"},
                             pair_wait[i].flit, pair_wait[i].at, pair_wait[i].data_high, int'(CLS_CREQ) +
                             pair_wait[i].cls, head, head, data));
       pair_wait.delete(i);

@@ -86,7 +86,8 @@ task automatic test_link_credit(input width_e width, input int cap);
   g_die[0].u_axi_mgr.err_pct = 0;
   g_die[1].u_axi_mgr.err_pct = 0;
   axi_enable(1, 1);
-  repeat (LinkCreditCycles) @(posedge clk);
+  // spare-room link messages are rarer than urgent ones, so the run with the reset credits is twice as long
+  repeat ((cap < 0) ? 2 * LinkCreditCycles : LinkCreditCycles) @(posedge clk);
   det_stop();
 
   // figures and the amount checked
@@ -103,7 +104,7 @@ task automatic test_link_credit(input width_e width, input int cap);
                       largest_text[0], largest_text[1], det_figures(), traffic_figures());
   if (u_mon_ab.owed_messages < LinkCreditLeast || u_mon_ba.owed_messages < LinkCreditLeast ||
       u_mon_ab.pair_checked < LinkCreditLeast || u_mon_ba.pair_checked < LinkCreditLeast)
-    tb_error($sformatf("only %0d and %0d credit link messages and %0d and %0d pair checks A>B and B>A, at least %0d each",
+    tb_error($sformatf("only %0d and %0d link messages and %0d and %0d pair checks A>B and B>A, at least %0d each",
                        u_mon_ab.owed_messages, u_mon_ba.owed_messages, u_mon_ab.pair_checked,
                        u_mon_ba.pair_checked, LinkCreditLeast));
   if (cap >= 0 && (u_mon_ab.owed_urgent == 0 || u_mon_ba.owed_urgent == 0))
