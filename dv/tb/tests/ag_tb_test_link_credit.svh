@@ -1,8 +1,7 @@
 // CREDIT LINK MESSAGES UNDER DETERMINISTIC STREAMS
 // Both dies send flagged streams, coherence at half rate with data half of the time and a little AXI
-// traffic. The stream keeps its slots in every flit, so header returns fall behind and credit link messages
-// go out, urgent ones among them. The wire monitors check every link message against the credits owed for
-// the messages the sending die's ports delivered (see OWED CREDITS in the monitor).
+// traffic. The wire monitors check every credit link message against the credits owed for the messages the
+// sending die's ports delivered (see OWED CREDITS in the monitor).
 //
 // With the reset credits no counter comes near half of what a die advertises, and link messages go out for
 // spare room only. For the urgent case the shared caps of every class but the stream are set to zero on both
