@@ -1,8 +1,7 @@
 // CREDIT LINK MESSAGES UNDER DETERMINISTIC STREAMS
 // Both dies send flagged streams, coherence at half rate with data half of the time and a little AXI
-// traffic. The stream keeps its slots in every flit, so header returns fall behind and credit link messages
-// go out, urgent ones among them. The wire monitors check every link message against the credits owed for
-// the messages the sending die's ports delivered (see OWED CREDITS in the monitor).
+// traffic. The wire monitors check every credit link message against the credits owed for the messages the
+// sending die's ports delivered (see OWED CREDITS in the monitor).
 //
 // With the reset credits no counter comes near half of what a die advertises, and link messages go out for
 // spare room only. For the urgent case the shared caps of every class but the stream are set to zero on both
@@ -86,7 +85,8 @@ task automatic test_link_credit(input width_e width, input int cap);
   g_die[0].u_axi_mgr.err_pct = 0;
   g_die[1].u_axi_mgr.err_pct = 0;
   axi_enable(1, 1);
-  repeat (LinkCreditCycles) @(posedge clk);
+  // spare-room link messages are rarer than urgent ones, so the run with the reset credits is twice as long
+  repeat ((cap < 0) ? 2 * LinkCreditCycles : LinkCreditCycles) @(posedge clk);
   det_stop();
 
   // figures and the amount checked
@@ -103,7 +103,7 @@ task automatic test_link_credit(input width_e width, input int cap);
                       largest_text[0], largest_text[1], det_figures(), traffic_figures());
   if (u_mon_ab.owed_messages < LinkCreditLeast || u_mon_ba.owed_messages < LinkCreditLeast ||
       u_mon_ab.pair_checked < LinkCreditLeast || u_mon_ba.pair_checked < LinkCreditLeast)
-    tb_error($sformatf("only %0d and %0d credit link messages and %0d and %0d pair checks A>B and B>A, at least %0d each",
+    tb_error($sformatf("only %0d and %0d link messages and %0d and %0d pair checks A>B and B>A, at least %0d each",
                        u_mon_ab.owed_messages, u_mon_ba.owed_messages, u_mon_ab.pair_checked,
                        u_mon_ba.pair_checked, LinkCreditLeast));
   if (cap >= 0 && (u_mon_ab.owed_urgent == 0 || u_mon_ba.owed_urgent == 0))
