@@ -366,11 +366,11 @@ through ``pick_ready`` or any other named path is missing.
 Commit bfca000
 --------------
 
-The last run, on commit ``bfca000``, holds every RTL change of this release: the register retrain's leave
+The run on commit ``bfca000`` held every RTL change of the previous release: the register retrain's leave
 handshake and paced window in ``ag_time`` and ``ag_flit_send``, the format checks of ``ag_flit_recv``, the
-survivor's ack gate in ``ag_flit`` and the packer's fallback rule. The tree that follows it differs in RTL
-only by the two link operations (leave and ready) that the control flit format check accepts since. The run
-took 30 min 35 s (Yosys 26 min, 1.30 GB peak) on two cores.
+survivor's ack gate in ``ag_flit`` and the packer's fallback rule. The tree that followed it differed in RTL
+only by the two link operations (leave and ready) that the control flit format check accepts. The run took
+30 min 35 s (Yosys 26 min, 1.30 GB peak) on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -433,6 +433,52 @@ which ``ag_rxbuf`` 14,319 with 22 macros), ``ag_regs`` 13,586, ``ag_train`` 11,7
      - +1,079.3
      - 18
 
+
+Commit bc3e4df
+--------------
+
+The run on commit ``bc3e4df`` holds every RTL change of this release: the nak and flit-mode majority of
+``ag_lane_destripe`` and the held marker interval of ``ag_lane``, the send path's up flag from ``ag_replay``,
+the chosen flag into ``ag_credit_rx`` and the round robin's open set. It took 48 min 32 s (Yosys 43 min,
+1.30 GB peak) on two cores, beside two layout runs and the test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``bc3e4df``
+     - Make target
+   * - Cells after mapping (macros included)
+     - 483,757
+     - ``make synth``
+   * - Flops
+     - 71,951
+     - ``make synth``
+   * - Cell and macro area (um\ :sup:`2`)
+     - 75,422
+     - ``make synth``
+   * - Worst setup slack at WC (ps)
+     - +613.2, from ``s_axi_rready_i`` into the read tracker of ``ag_axi_sub`` (25 levels)
+     - ``make synth``
+   * - Worst setup slack at WC between registers and macros (ps)
+     - +790.9, from the cold-start flag of ``ag_train`` into the owed counts of ``ag_credit_rx`` (35 levels)
+     - ``make synth``
+   * - Worst hold slack at BC (ps)
+     - +18.0
+     - ``make synth``
+
+The owed counts of ``ag_credit_rx`` lost 74 ps and three levels to the chosen flag, which now selects the
+link counts. ``ag_flit_pack`` is 32,747 cells, ``ag_lane_destripe`` 19,053 with its scrambler (14,685 of its
+own) and ``ag_wrr`` 595.
+
+The new named path, ``kept_window``, is the worst path through ``det_slot``. It starts at the cold-start flag
+of ``ag_train``, passes the kept pick of ``ag_arb`` into ``ag_flit_pack`` at 966.6 ps, leaves the packer's
+``next_free_o`` at 1,755.1 ps (layout budget 2,400), leaves the window compare of ``ag_flit`` at 1,855.5 ps
+(100.4 ps of its 300 ps budget) and reaches the stream ready flop of ``ag_stream`` with 1,083.7 ps of slack
+(34 levels). The other named paths are +2,847.6 ps (lane drain), +1,351.3 ps (``pwdata_i[0]`` to
+``u_regs.det_n_q``, 12 levels), no combinational pick loop, +2,193.8 ps through ``pick_ready`` (21 levels,
+from ``u_regs.det_mode_q``) and +1,079.3 ps for ``m_axis_tvalid_o``.
 
 Netlist tests
 -------------

@@ -33,8 +33,8 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   sequence, and the commit rule that keeps both dies' cold and warm decisions equal when a sideband message is
   lost. Retrain on CRC, marker and replay thresholds, register and peer request and a peer whose lanes stop,
   back-off and retry, cold after repeated failure.
-- Lanes: striping at x16, x8 and x4, per-lane scramblers, markers with a flit's notice, nak words, bit
-  alignment 0 to 31, 8-word elastic deskew (96 UI), lane reversal, first-K-good lane map, marker error counts
+- Lanes: striping at x16, x8 and x4, per-lane scramblers, markers with a flit's notice, nak words and the
+  flit-mode bit of markers read by a majority of the active lanes, bit alignment 0 to 31, 8-word elastic deskew (96 UI), lane reversal, first-K-good lane map, marker error counts
   per lane. The receive lanes end at the peer's first all-zero word, so CRC and marker errors are counted only
   on words the peer sent.
 - Flits: packing with the per-width message cap (4, 8, 15), both CRCs and the ack fields regenerated per
@@ -43,11 +43,12 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
 - Replay: go-back-N with 8-bit sequence numbers and a 32-flit replay buffer in one-port RAM, cumulative acks
   in every header, nak words and header naks, nak timer, replay timeout, stale-nak guard, pacing of flits
   resent at a wider width, the replay-limit retrain, and replay from the peer's expected sequence after a
-  warm retrain, so nothing is lost, duplicated or reordered at a CRC error or a warm retrain. At a cold
+  warm retrain, applied before the first flit with the up flag, so nothing is lost, duplicated or reordered at a CRC error or a warm retrain. At a cold
   link-up the surviving die counts the stream beats and coherence messages it drops.
 - Classes and credits: head and data credits, each kind with reserved credits per class, a shared pool with
-  caps and the bubble rule, header credit returns on twelve credit codes, credit link messages, weighted round
-  robin. The receive buffer keeps 256 message heads, with a linked list per class, apart from 256 data entries
+  caps and the bubble rule, header credit returns on twelve credit codes, credit link messages that leave out
+  only what the header of the flit chosen beside them returns, weighted round robin in which a class waiting
+  for room keeps its picks. The receive buffer keeps 256 message heads, with a linked list per class, apart from 256 data entries
   of 64 bytes, each store in its own register-file RAM with a free map, and the list links in a third.
 - AXI4 subordinate and manager ports (512-bit data, 8-bit IDs, every burst type and size passed through) with
   32 reads and 32 writes tracked in acceptance and ID order. A warm retrain keeps every tracker. A cold
@@ -111,6 +112,11 @@ delayed lane, with the other lanes' skew on top.
 | One-slot coherence classes at x4 with one class stalled at the far die | at least half the rate before the stall | response stalled: request and snoop 0.312 to 0.234; request stalled: snoop 0.312 to 0.214, response 0.312 to 0.244 | `make test-top` (coh_stall_x4) |
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Share of the one-slot coherence classes at full rate at x16, weights 7, 3, 0 and then 1, 15, 4 (request, snoop, response) | weight over the sum of weights with 0 counting as 1, within two rounds' picks of the class over 8,000 cycles, a wait of at most two rounds of the others' picks | 0.6365, 0.2726, 0.0909 against 0.6364, 0.2727, 0.0909, then 0.0500, 0.7500, 0.2000 exactly. Longest wait of the weight-1 class 10 and 19 messages of the others (bounds 26 and 44) | `make test-top` (wrr_share) |
+| Picks per class at x16 with W (256-beat bursts), R, stream and the three one-slot coherence classes all waiting, weights 3, 6, 0, 12, 0, 11, 4, 13, 0 and then 1, 9, 0, 2, 0, 5, 3, 0, 7 (AW, W, AR, R, B, stream, request, snoop, response) | weight over the sum of the waiting classes' weights, within two rounds' picks of the class over 8,000 cycles | W, R, stream, request, snoop, response 921, 1,843, 1,692, 615, 1,993, 154 of 7,218 picks against 921, 1,843, 1,689, 614, 1,996, 154, then 2,400, 534, 1,332, 801, 267, 1,864 of 7,198 against 2,399, 533, 1,333, 800, 267, 1,866. About 0.90 picks per cycle, because a flit tail goes out empty while the classes that fit have used their picks | `make test-top` (wrr_mixed) |
+| Credit link messages against the counts owed for the messages the far ports delivered, deterministic streams both ways and coherence traffic at x16 and x4 | every link message carries every owed count, less only the return of the header of the flit chosen beside it | no short link message in 168 and 199 (x16) and 115 and 124 (x4) link messages | `make test-top` (link_credit_x16, link_credit_x4) |
+| Nak words with a consistent wrong sequence on some lanes (lane 0, the lower half, or all but one), x16, x8, x4 | replay from the lost flit, by round trip + 8 when more than half of the lanes are right and `NAK_TIMER` later otherwise, nothing lost | replay from the lost flit every time. Worst resend after the nak decision with lane 0 wrong, half wrong and one lane right: 29, 37, 37 cycles at x16 (round trip 30), 64, 88, 80 at x8 (113), 37, 53, 53 at x4 (54) | `make test-top` (nak_lanes_x16, nak_lanes_x8, nak_lanes_x4) |
+| Marker error counts after `AM_INTERVAL` is lowered from 4096 to 128 while both dies are disabled, wires of 2 to 40 cycles | zero | zero on every lane of both dies | `make test-top` (marker_drain, marker_drain_wires, marker_drain_late) |
+| Warm link-ups after register retrains under traffic at 0.8 and after a lane dies during a resend, wires of 12 and 17 cycles | every flit with the up flag names the restart sequence, no nak without a lost flit | 14 warm link-ups per direction at x16 and at x8, each with a restart and checked by the wire monitor, no nak after the register retrains, every nak of die B after a corrupted flit | `make test-top` (linkup_restart_x16, linkup_restart_x8) |
 | Stream, coherence and AXI classes with the far coherence response port, then the far request port, stalled | at least half the rate before the stall | every class in both directions, checked per 4,000-cycle window | `make test-top` (axi_isolation) |
 | AXI reads and writes, streams and coherence classes (30% with data) both ways with W held at the far manager port, 40-cycle wire, default credits | at least half the rate before the stall, per window (2,000 cycles at x16, 4,000 at x4) | every class at 62% or more of its rate before the stall in its worst window at x16 (A>B AR), 68% at x4 (A>B AR). Die B holds at most 113 data entries | `make test-top` (axi_w_stall, axi_w_stall_x4) |
 | Goodput with one corrupted flit in about 2,000 and the acks they carried, against the same run without errors | at least 90% | 98.7% (1.921 against 1.947 transfers per cycle, x16, 40-cycle wire) | `make test-top` (replay_goodput) |
@@ -124,7 +130,7 @@ delayed lane, with the other lanes' skew on top.
 | AXI transactions per direction on clean lanes, then under 2 bit errors per million on every lane both ways (about one flit in 250 at x16), CRC retrain trigger off, 10,000 cycles each | at least 200 clean. Under errors, 200 scaled by the cycles left once each corrupted flit holds the link up for the Replay start bound (`RTT.one_way + RTT.rtt + 2W + 10`) | seed 143: clean 499 and 498, under errors 424 and 431 against a floor of 138, 21 corrupted flits, no retrain. Seeds 143 to 162, built without the coverage counters: under errors 396 to 502 against floors of 122 to 179, 11 to 27 corrupted flits | `make test-top` (replay_axi) |
 | Messages in back-to-back full flits at x16, x8, x4 | 4, 8, 15 | 4 (2,246 in a row), 8 (1,122 in a row), 15 | `make test-top` (msgmax_*) |
 | AXI transactions outstanding at a peer reset, completed with SLVERR in acceptance order | 32 reads and 32 writes | 32 and 32 | `make test-top` (axi_peer_reset) |
-| Cold link-up from reset | none set | 1,290 to 1,426 cycles | `make test-top` (link_*, lanes) |
+| Cold link-up from reset | none set | 1,272 to 1,410 cycles | `make test-top` (link_*, lanes) |
 | Lane deskew | 96 UI | 224 UI of lane-to-lane skew taken in the lane testbench, 0 to 96 UI at the top level | `make test-unit` (lane_skew, lane_skew_wide), `make test-top` (lanes) |
 | Lane lock in align mode | 256 cycles | 93 cycles | `make test-unit` (lane_*) |
 | Receive store drain of 256 entries with every class ready | one read per cycle | 257 cycles | `make test-unit` (rxbuf_fill) |
@@ -148,10 +154,10 @@ delayed lane, with the other lanes' skew on top.
 | Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 98.9% of lines (1,167 of 1,180) and 98.1% of branches (1,371 of 1,397). Every module at 93.3% or more of both (per module in the verification document), commit 19db32c | `make coverage` |
 | Cover points (`AG_COVER`) hit | all 110 | 109 of 110 (same run). `KeptFallback` is in the known issues. Five points of the earlier list were found unreachable and became assertions, with the reason for each in the verification document | `make coverage` |
 | Top-level test run time with the coverage counters | none set | 1.65 to 1.76 times the processor time of the build without counters (three tests side by side) | `make test-top` |
-| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +613.2 ps, no failing endpoint (from `s_axi_rready_i` into the read tracker of `ag_axi_sub`, 25 levels, commit bfca000) | `make synth` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +613.2 ps, no failing endpoint (from `s_axi_rready_i` into the read tracker of `ag_axi_sub`, 25 levels, commit bc3e4df) | `make synth` |
 | Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +18.0 ps (same run) | `make synth` |
-| Cells and area after synthesis | none set | 481,103 cells with 30 RAM macros, 71,825 flops, 75,049 um² (same run, per unit below and in `doc/synthesis.rst`) | `make synth` |
-| `make synth` run time | none set | 30 min 35 s (Yosys 26 min, 1.30 GB peak) on two cores (same run) | `make synth` |
+| Cells and area after synthesis | none set | 483,757 cells with 30 RAM macros, 71,951 flops, 75,422 um² (same run, per unit below and in `doc/synthesis.rst`) | `make synth` |
+| `make synth` run time | none set | 48 min 32 s (Yosys 43 min, 1.30 GB peak) on two cores beside two layout runs and the test suite (same run) | `make synth` |
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (run 2,350 s and 2.3 GB, build 353 s and 6.1 GB, netlist of commit 10a4bb8) | `make netlist-x` |
 | One top-level test with die A from the netlist and die B from RTL, stream and coherence traffic both ways | passes with the reference model's checks | not run: the build on commit 10a4bb8's netlist had verilated 21 of its 27 blocks (the largest at 1.7 GB, 3.0 GB for the build) and compiled one after 67 minutes on two jobs of a loaded machine | `make netlist-sim` |
 | `make ci` on 8 cores | aim half an hour | 22 min 19 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 19db32c with an empty HOME, on all eight processors: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
@@ -161,35 +167,34 @@ delayed lane, with the other lanes' skew on top.
 
 ### Synthesis
 
-`make synth` on commit bfca000 maps the whole design to ASAP7 RVT cells and times it before placement at
-3,125 ps (setup at WC, hold at BC). That commit holds every RTL change of this release, and the tree after it
-differs in RTL only by the two link operations that the control flit format check accepts since. Each row is
-one unit of `ag_top` with its submodules.
+`make synth` on commit bc3e4df maps the whole design to ASAP7 RVT cells and times it before placement at
+3,125 ps (setup at WC, hold at BC). That commit holds every RTL change of this release. Each row is one unit
+of `ag_top` with its submodules.
 
 | Unit | Cells | Area (um²) | Flops | Macros |
 | --- | --- | --- | --- | --- |
 | `ag_proto` | 175,349 | 24,779 | 32,500 | 0 |
-| `ag_flit` | 119,734 | 19,639 | 17,353 | 8 |
-| `ag_lane` | 116,786 | 15,257 | 13,169 | 0 |
-| `ag_arb` | 39,332 | 11,252 | 4,325 | 22 |
-| `ag_regs` | 13,586 | 1,892 | 2,080 | 0 |
-| `ag_train` | 11,705 | 1,609 | 1,793 | 0 |
+| `ag_flit` | 119,572 | 19,626 | 17,354 | 8 |
+| `ag_lane` | 118,965 | 15,573 | 13,294 | 0 |
+| `ag_arb` | 40,165 | 11,338 | 4,325 | 22 |
+| `ag_regs` | 13,459 | 1,881 | 2,080 | 0 |
+| `ag_train` | 11,636 | 1,604 | 1,793 | 0 |
 | `ag_time` | 4,472 | 605 | 593 | 0 |
 | `ag_det_bound`, `ag_rst_sync` and glue | 139 | 17 | 12 | 0 |
-| Whole design | 481,103 | 75,049 | 71,825 | 30 |
+| Whole design | 483,757 | 75,422 | 71,951 | 30 |
 
 These paths cross a unit boundary without a register. Each figure is the worst path of the named nets at WC.
 
 | Path | Worst start and end | Slack (ps) | Cell levels |
 | --- | --- | --- | --- |
 | Training mode decoded by the lane receive drain | `u_train.lane_mode_o` to `u_lane.quiet_q` | +2,847.6 | 4 |
-| APB write data compared with the trained minimum | `pwdata_i[2]` to `u_regs.det_n_q` | +1,408.5 | 10 |
+| APB write data compared with the trained minimum | `pwdata_i[0]` to `u_regs.det_n_q` | +1,351.3 | 12 |
 | Pick handshake from `ag_proto` through `ag_arb` and `ag_flit` back to `ag_proto` | no combinational path | | |
-| Pick handshake, worst path through `pick_ready` | `u_train.u_map.width_o` to `u_proto.u_stream.s_axis_tready_o` | +2,226.0 | 18 |
+| Pick handshake, worst path through `pick_ready` | `u_regs.det_mode_q` to `u_proto.u_stream.s_axis_tready_o` | +2,193.8 | 21 |
+| Kept-slot window from the packer through `ag_flit` into the stream ready (`kept_window`) | `u_train.cold_start_o` to `u_proto.u_stream.s_axis_tready_o`, leaving `ag_flit_pack` at 1,755.1 ps and `ag_flit` at 1,855.5 ps | +1,083.7 | 34 |
 | `m_axis_tvalid_o` through the due-time compare | `u_proto.u_stream.u_release.u_fifo.rd_ptr_q` to `m_axis_tvalid_o` | +1,079.3 | 18 |
 
-The runs on commit 10a4bb8 (524,424 cells, +300.1 ps through the combinational pick handshake) and on
-integration commit 0031836 are in `doc/synthesis.rst`.
+The runs on commits bfca000 and 10a4bb8 are in `doc/synthesis.rst`.
 
 ### Layout
 
@@ -279,6 +284,10 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | Layout has finished on four small cuts only | `make pnr` finished `ag_det_bound`, `ag_wrr`, `ag_sideband` and `ag_time` (up to 4,593 cells) with every net routed, no DRC violation and no negative slack. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. `ag_flit_pack` was stopped in global placement, so no unit of the pick handshake has a layout figure, and the 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still the last release's +864.3 ps at WC after global routing. The machine gave every step 11% to 39% of a core per thread beside the other builds, and the router's first pass spends most of its time on M2 and M3 around the cells, so a 4,600-cell cut took 71 minutes. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut, and `ag_arb` and `ag_rxbuf` fit in a cut only with the receive buffer of integration commit 0974543. | Unknown until laid out. |
 | `ag_regs` has not finished layout since its deterministic settings were registered | With `det_next_o` leaving from flops (integration commit 0974543), this release's run has +678.3 ps of setup slack at WC and +25.9 ps of hold slack at BC after global routing, and was stopped in detailed routing before it finished. The worst path is now `paddr_i[6]` to a counter flop (18 levels). The last release's run missed setup by 19.9 ps after global routing on the path from `pstrb_i[0]` to `det_next_o[10]`. | Unknown until routed. |
 | The survivor of a peer reset could take the reset peer's first acks as its own (fixed) | It can happen. A die cold-starts on entering link-up when it already holds the peer's credit and link-up messages. When the reset die enters link-up later than the survivor by more than the survivor's link-up burst and the sideband delay (a ping lost to a bit error alone delays it by 256 cycles), or when one of its own link-up messages is lost and resent 256 cycles later, its first flits with the up flag, which ack sequence 0, reach the survivor before the survivor's cold start. The survivor took header acks with its own up flag clear, so with its unacked flits spanning the wrap through 0 the drop counts of its cold start came out too low. `ag_flit` now takes such headers only while the receive lanes still take the flits of the lost link, as the specification's Replay section now says. A debug copy that printed every header the gate holds back showed such headers in `reset_b:6209` (14 headers acking sequence 0 on the survivor before its cold start, with its unacked flits across the wrap), `reset_a:6101`, `reset_b:62`, `time_die_reset:415`, `sideband_loss:81` and `linkup_loss:91`, and all of them pass with the gate. `reset_b:6209` also passes without the gate, with the same drop counts, so the held-back acks changed nothing there and no test shows the failure or checks the gate directly. | No. Counters only. |
+| A flit tail can go out empty under the round robin | A class that has used its picks is not served while another class with a message and its credits still has picks, even when only the first fits the room left, so the rest of the flit goes out empty and the round continues in the next flit. This is the Arbitration rule that gives shares in proportion to the weights. `wrr_mixed` moves about 0.90 messages per cycle at x16 where the classes alone would fill every slot. A credit link message waits for a flit in which no class with a message and its credits fits, so it is also kept out of such a tail. | No. A rate cost for classes of mixed message lengths. |
+| Nak words with wrong lanes are tested in one direction only | `nak_lanes_*` flips bits only in die B's nak words towards die A. The receive lanes of both dies are the same RTL, and the lane testbench checks the vote on its own. The flit-mode bit of markers, now read by the same majority, is checked by the lane testbench (`vote`) and not by a top-level test. | No. A test gap. |
+| The wire monitor judges warm link-ups only | The monitor's rule that every flit with the up flag names the restart sequence runs at warm link-ups. After a cold link-up the first flit with the up flag must name 0, and only the replay testbench (`linkup_restart`) checks that. | No. A test gap. |
+| The Cold link-up sentence of the AXI4 ports may be one cycle off | Reading `ag_axi_sub` while the specification was corrected suggested that `arready` rises only in the cycle after the last SLVERR beat first appears, where the specification says a new request may be accepted in the cycle that response is taken. This was found by reading and not simulated. | No. |
 | Three faults of a broken peer stop a simulation at a design assertion | A payload flit that finds every receive flit buffer busy (the peer broke the pacing rule) fires `ag_flit_recv.PacingKeepsBuffers`, a message that finds its receive store full (the peer broke its credits, or the own credit registers overfill a store) fires `ag_arb.RxNoOverflow`, and a W message whose WLAST disagrees with its burst length fires `ag_axi_mgr.WLastMatches`. The specification gives the outcome of each (dropped and counted as a CRC error, dropped with `ERR_STATUS.rxbuf_overflow`, carried to the far memory), and the hardware behaves so, but a simulation with a faulty peer model stops there. Moving these checks to the sending die was not done. Found by reading. | The first is recovered by replay. The second loses the message. The third gives the far memory a wrong WLAST. |
 | `make synth` times the design before placement only | The timing has ideal wires and clocks and no reset tree, recovery and removal are timed only in layout, and high-fanout nets are not buffered yet (the cold-start flag of `ag_train` drives 96 loads with a 988 ps slew on the worst path). Layout has finished four small cuts only. | Unknown until laid out. |
 | The synthesized netlist has not passed a top-level test | `make netlist-sim` now places the netlist on die A only and verilates every block of 8,000 cells or more into a library of its own, so no Verilator run needs more than 1.7 GB. Its build on the netlist of commit 10a4bb8 had not finished, so the test was not run. A trial build with only `ag_time` of die A from an older unit netlist, verilated as libraries, stopped on the `CtrlOneSlot` assertion of `ag_flit_send` about 114 cycles after reset, and whether the older netlist or the library wrappers caused it was not found. The reset-from-X run (`make netlist-x`) passed on the netlist of commit 10a4bb8, and no planted fault has shown that either test can fail. | Unknown. |
