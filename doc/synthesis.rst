@@ -816,16 +816,74 @@ placement.
 ``ag_proto``'s own logic is in no cut, so its budgets are given to the units that drive its ports: the
 stream, coherence, subordinate and manager units (``ag_stream``, ``ag_coh_class``, ``ag_axi_sub_o16`` and
 ``ag_axi_mgr``). Each has its valid and message due at ``PNR_PICK_1`` and its ready arriving at
-``PNR_PICK_4``. The layout slack at these ports is still not known. ``ag_flit_pack`` was started and then
-stopped in global placement, so that ``ag_regs`` could use the run slot, and no other unit of the handshake
-was started.
+``PNR_PICK_4``. The layout slack at these ports is known only for ``ag_flit_pack`` after global routing and
+``ag_stream`` after placement (see Results).
 
 Results
 ~~~~~~~
 
-These are this release's runs of ``make pnr PNR_UNITS=cut``, with the settings of this branch unless said
-otherwise. A run that was stopped is timed at the last step it finished with ``make pnr-report
-PNR_STAGE=grt`` (wires estimated from the routing guides), and its DRC count is not known.
+This release laid out again the cuts on the kept-slot window loop and ``ag_wrr``, whose RTL changed, with
+the RTL of commit bc3e4df (``ag_wrr`` and ``ag_arb`` from its merge of the round robin and link message
+changes, the same RTL for those units). A run that was stopped is timed at the last step it finished with
+``make pnr-report PNR_STAGE=grt`` (wires estimated from the routing guides), and its DRC count is not known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 9 9 9 9 9 9 9 15
+
+   * - Cut
+     - Cells
+     - Area (um²)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Recovery WC (ps)
+     - Removal BC (ps)
+     - Step reached, DRC
+   * - ``ag_wrr``
+     - 673
+     - 74.9
+     - +113.1
+     - +46.5
+     - +388.3
+     - +81.6
+     - +1,808.2
+     - +117.8
+     - final, 0
+   * - ``ag_flit_pack``
+     - 37,759
+     - 4,687.3
+     - +0.3
+     - +48.1
+     - +353.6
+     - +43.6
+     - +1,325.0
+     - +68.9
+     - global routing, not known
+
+``ag_flit_pack`` meets its kept-window port after global routing. The slack at ``next_free_o`` (due at
+``PNR_KEPT_1``, 2,400 ps) is +98.5 ps from ``pick_kept_i``, +51.0 ps from ``pick_msg_i`` and +208.6 ps from
+``pick_valid_i``, and its worst path is the +0.3 ps from ``keep_i[1]`` (25 levels), which the cut takes at
+the default 40% of the period although it leaves flops of ``ag_regs``. ``pick_ready_o`` has +140.3 ps. The
+run was stopped in the first pass of detailed routing (90% done after 66 minutes, 10,048 violations left,
+19.6 GB on three threads), because its memory left no room for the test suite on the 24 GB machine.
+
+``ag_stream`` (28,378 cells in ``make synth``) stopped in clock tree synthesis. Its hold repair reached the
+flow's buffer limit (6,632 buffers for 5,112 endpoints) and setup was −431.1 ps at ``tx_msg_o``. Both follow
+from the port delays being taken from the ideal clock edge while the clock tree is propagated. The inputs
+arrive at 5% of the period, while the clock reaches the capture flops through five or six buffers of the
+tree, which breaks hold on every input that reaches a flop through little logic (the stream FIFO's data,
+worst −302.5 ps before repair), and the outputs due at ``PNR_PICK_1`` (625 ps) lose the same insertion delay
+at launch. We did not measure the insertion delay itself. After detailed placement, with ideal clocks, the
+kept-window leg from ``det_slot_i`` (``PNR_KEPT_2``, 2,700 ps) into the stream ready flop had +239.2 ps, the
+path from the FIFO's read pointer to ``tx_msg_o`` −18.3 ps, and the worst path −185.3 ps from ``time_i[0]`` to
+``late_o``, port to port through the two default 40% delays.
+
+``ag_arb`` was started again after ``ag_flit_pack`` was stopped, and its result is in the README's known
+issues.
+
+The runs of the release before this one follow, with the settings of their branch unless said otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -919,13 +977,13 @@ to port, so they have only the 20% of the period that the two 40% port delays le
 minutes on two threads, of which 36 were detailed routing (four passes and 20 minutes of CPU), and used at
 most 2.3 GB.
 
-The other cuts did not finish:
+The other cuts of that release did not finish:
 
 * ``ag_regs`` was stopped in detailed routing before it finished.
 * ``ag_rst_sync`` stopped in detailed placement with the settings of 10a4bb8, because its 3.5 um die had no
   room for two flops between the tap cells. The 10 um lower bound of the die was added for it, and it was
   not run again.
-* ``ag_flit_pack`` was stopped in global placement, as described above.
+* ``ag_flit_pack`` was stopped in global placement.
 * Every other cut of the list was not run.
 
 The last release's runs of ``ag_train`` and ``ag_regs`` (RTL of commit 51119af, settings of commit 145edf8)

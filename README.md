@@ -143,11 +143,11 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 377 s inside `make ci` on six cores | `make formal` (rxbuf) |
-| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule | unbounded (k-induction) | proved by k-induction of depth 1 in 9 s inside `make ci`, and in 113 s to 322 s at 8 entries (depth 1 or 2) outside the target | `make formal` (credit) |
-| Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others | unbounded (PDR) | proved in 4 s, and the bound is reached | `make formal` (wrr) |
+| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule, a link message leaving an amount out only for the header that returns it next | unbounded (k-induction) | proved by k-induction of depth 1 in 9 s inside `make ci`, and in 113 s to 322 s at 8 entries (depth 1 or 2) outside the target | `make formal` (credit) |
+| Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others, at most its weight of picks per round and its whole weight in a round it waited through | unbounded (PDR) | proved in 1 s inside `make ci`, and the bound of 7 is reached (6 fails) | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
-| Replay proof, two `ag_replay` units at a 4-bit sequence and a window of 4 over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | unbounded (k-induction) | proved in 12 s (depth 8) | `make formal` (replay) |
-| Replay progress proof, the same pair at a 3-bit sequence and a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles: after the last drop the oldest unacknowledged flit is acknowledged within a bound | a stated bound, unbounded (k-induction) | 40 cycles, proved in 139 s (depth 42). A bound of 16 fails | `make formal` (replay_progress) |
+| Replay proof, two `ag_replay` units at a 4-bit sequence and a window of 4 over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | unbounded (k-induction) | proved in 15 s (depth 8) inside `make ci` | `make formal` (replay) |
+| Replay progress proof, the same pair at a 3-bit sequence and a window of 2, a flit every 4 cycles, a guard of 16, a nak timer of 16 and a replay timeout of 32 cycles: after the last drop the oldest unacknowledged flit is acknowledged within a bound | a stated bound, unbounded (k-induction) | 40 cycles, proved in 256 s (depth 42) inside `make ci`. A bound of 16 fails | `make formal` (replay_progress) |
 | AXI tracker proof, depth 4, 2-bit IDs, bursts of 1 to 4 beats: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | unbounded (k-induction) | proved in 8 s (depth 3) | `make formal` (axi_track) |
 | Stream release proof, the product's FIFO depth of 4: a flagged beat never shown before its due cycle, shown in it, shown at once when late, and a read that reaches an empty FIFO presented in its arrival cycle | unbounded (PDR) | proved in 125 s | `make formal` (time_release) |
 | Top-level testbench build on 8 cores | at most 4 minutes | not met with the coverage counters: 6 min 37 s on six cores inside `make ci` (137 s before the counters) | `make ci` (tb-build) |
@@ -200,16 +200,18 @@ The runs on commits bfca000 and 10a4bb8 are in `doc/synthesis.rst`.
 
 `make pnr` lays the design out on ASAP7 in cuts of one unit each, because the whole design is over 500,000
 cells. The layout section of `doc/synthesis.rst` lists the cuts, the constraints, the die sizing and the
-units that no cut holds, and gives both corners, recovery and removal for every run. This release finished
-four small cuts with every net routed, no router DRC violation and no negative slack. The other runs were
-stopped, and their figures are from the last step they finished (`make pnr-report PNR_STAGE=grt`), so their
-DRC count is not known. A cut that is not in the table did not reach global routing or was not run, as the
-known issues say.
+units that no cut holds, and gives both corners, recovery and removal for every run. Five small cuts have
+finished with every net routed, no router DRC violation and no negative slack. The other runs were stopped,
+and their figures are from the last step they finished (`make pnr-report PNR_STAGE=grt`), so their DRC count
+is not known. A cut that is not in the table did not reach global routing or was not run, as the known issues
+say. This release laid out `ag_wrr` and `ag_flit_pack` on the RTL of commit bc3e4df, and the rows of the
+other cuts are from earlier RTL.
 
 | Unit | Cells | Macros | Area (um²) | Worst setup slack, WC (ps) | Worst hold slack, BC (ps) | Router DRC | Step reached | RTL | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ag_det_bound` | 162 | 0 | 17.4 | +1,505.5 | +36.1 | 0 | final | 10a4bb8 | `make pnr PNR_UNITS=ag_det_bound` |
-| `ag_wrr` | 663 | 0 | 73.4 | +100.0 | +46.4 | 0 | final | 10a4bb8 | `make pnr PNR_UNITS=ag_wrr` |
+| `ag_wrr` | 673 | 0 | 74.9 | +113.1 | +46.5 | 0 | final | bc3e4df | `make pnr PNR_UNITS=ag_wrr` |
+| `ag_flit_pack` | 37,759 | 0 | 4,687.3 | +0.3 | +48.1 | not known | global routing | bc3e4df | `make pnr PNR_UNITS=ag_flit_pack` |
 | `ag_time` | 4,593 | 0 | 585.9 | +140.7 | +33.5 | 0 | final | 10a4bb8 | `make pnr PNR_UNITS=ag_time` |
 | `ag_sideband` | 2,123 | 0 | 273.1 | +438.0 | +38.0 | 0 | final | 10a4bb8 | `make pnr PNR_UNITS=ag_sideband` |
 | `ag_regs` | 16,734 | 0 | 2,107.8 | +678.3 | +25.9 | not known | global routing | 0974543 | `make pnr PNR_UNITS=ag_regs` |
@@ -280,8 +282,8 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | `DET_N` of 24 needs a well-matched link at x16 | The trained minimum is D + r + 17 at x16. On a one-cycle wire it is 24 when the latest lane has at most 64 UI of skew (`det_min_low_x16`), but 25 with 96 UI, and `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI. The stage budget in the microarchitecture document lists what could still be merged. | No. A refused `DET_N` keeps its old value. |
 | Deterministic mode is refused on long wires at x8 and x4 | With D + r + 21 at x8 and D + r + 29 at x4, `DET_N` of at most 64 is possible up to about a 36-cycle wire at x8 and 28 at x4 (up to the 40-cycle wire at x16). Above that every write of `DET_N` is refused, as the specification requires. | No. |
 | One cover point is never hit | `make coverage` lists `ag_flit_pack.KeptFallback` in `COV_KNOWN_MISS` (`dv/coverage/coverage.mk`), so it prints KNOWN-MISS and does not fail the target, and fails it once hit. A flagged stream beat is accepted only for a flit with a free kept slot and is picked before that flit is chosen, so it can meet a flit without kept slots only when the link drops between its acceptance and its pick, deterministic mode is switched off before the link comes back, no flit is left to resend, and the open flit is chosen in the cycle the beat is picked. No test arranges this, and it was not shown to be unreachable. Five former cover points are now assertions, argued in the verification document. | No. A coverage gap, not a fault seen. |
-| The stream's acceptance window still depends on the kept pick of the same cycle | The packer answers the arbiter from its registers, so no path runs from `ag_flit` through `ag_arb` and back. The window that `ag_stream` registers as its acceptance for the next cycle (`det_slot_o` of `ag_flit`) counts the flagged beat placed in the same cycle, so one path still runs from the stream queue head in `ag_proto` through the kept path of `ag_arb` and the packer's kept count back into `ag_proto`. Computing the window a cycle ahead would open it a cycle earlier and lengthen the deterministic path by a cycle. Found by reading. `make synth` of commit bfca000 finds no combinational path for its named loop back into `ag_proto` and gives the worst path through `pick_ready` +2,226.0 ps at WC (18 levels) before placement. None of these units has been laid out. | Not before placement. A setup failure after layout could accept a beat that finds no kept slot. |
-| Layout has finished on four small cuts only | `make pnr` finished `ag_det_bound`, `ag_wrr`, `ag_sideband` and `ag_time` (up to 4,593 cells) with every net routed, no DRC violation and no negative slack. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. `ag_flit_pack` was stopped in global placement, so no unit of the pick handshake has a layout figure, and the 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still the last release's +864.3 ps at WC after global routing. The machine gave every step 11% to 39% of a core per thread beside the other builds, and the router's first pass spends most of its time on M2 and M3 around the cells, so a 4,600-cell cut took 71 minutes. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut, and `ag_arb` and `ag_rxbuf` fit in a cut only with the receive buffer of integration commit 0974543. | Unknown until laid out. |
+| The stream's acceptance window still depends on the kept pick of the same cycle | The window that `ag_stream` registers as its acceptance for the next cycle (`det_slot_o` of `ag_flit`) counts the flagged beat placed in the same cycle, so one path runs from the stream queue head through the kept pick of `ag_arb`, the packer's free kept slots and `ag_flit`'s compare back into `ag_stream`. Computing the window a cycle ahead would open it a cycle earlier and lengthen the deterministic path by a cycle. The layout cuts now budget the loop to the period (`PNR_KEPT_1` and `PNR_KEPT_2`, layout section of the synthesis notes). Measured: `make synth` of commit bc3e4df gives the whole path +1,083.7 ps at WC before placement (34 levels), leaving the packer at 1,755.1 ps and `ag_flit` at 1,855.5 ps. After global routing `ag_flit_pack` meets `next_free_o` at 2,400 ps with +98.5 ps from `pick_kept_i` and +0.3 ps worst (from `keep_i`). `ag_stream` had +239.2 ps from `det_slot_i` after placement and stopped in clock tree synthesis, and `ag_arb` did not reach routing (next row), so no cut of the loop has finished layout and `ag_flit`'s compare is timed by `make synth` only. | Not before placement. A setup failure after layout could accept a beat that finds no kept slot. |
+| Layout has finished on five small cuts only | `make pnr` finished `ag_det_bound`, `ag_sideband` and `ag_time` (RTL 10a4bb8) and `ag_wrr` (RTL bc3e4df, +113.1 ps at WC, +46.5 ps hold at BC) with every net routed, no DRC violation and no negative slack. This release's `ag_flit_pack` run reached global routing with +0.3 ps at WC and +48.1 ps hold at BC and was stopped in the first detailed routing pass at 19.6 GB, so that the test suite had memory. `ag_stream` stopped in clock tree synthesis: its hold repair reached the flow's buffer limit with 5,112 endpoints in violation and setup was −431.1 ps at `tx_msg_o`, because the port delays are taken from the ideal clock edge while the tree is propagated (found on this cut, which is larger than any that finished; the constraint method was not changed). `ag_arb` was started again late in the release and had not reached routing when the release closed. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing in the last release, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. The 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still +864.3 ps at WC after global routing. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut. | Unknown until laid out. |
 | `ag_regs` has not finished layout since its deterministic settings were registered | With `det_next_o` leaving from flops (integration commit 0974543), this release's run has +678.3 ps of setup slack at WC and +25.9 ps of hold slack at BC after global routing, and was stopped in detailed routing before it finished. The worst path is now `paddr_i[6]` to a counter flop (18 levels). The last release's run missed setup by 19.9 ps after global routing on the path from `pstrb_i[0]` to `det_next_o[10]`. | Unknown until routed. |
 | The survivor of a peer reset could take the reset peer's first acks as its own (fixed) | It can happen. A die cold-starts on entering link-up when it already holds the peer's credit and link-up messages. When the reset die enters link-up later than the survivor by more than the survivor's link-up burst and the sideband delay (a ping lost to a bit error alone delays it by 256 cycles), or when one of its own link-up messages is lost and resent 256 cycles later, its first flits with the up flag, which ack sequence 0, reach the survivor before the survivor's cold start. The survivor took header acks with its own up flag clear, so with its unacked flits spanning the wrap through 0 the drop counts of its cold start came out too low. `ag_flit` now takes such headers only while the receive lanes still take the flits of the lost link, as the specification's Replay section now says. A debug copy that printed every header the gate holds back showed such headers in `reset_b:6209` (14 headers acking sequence 0 on the survivor before its cold start, with its unacked flits across the wrap), `reset_a:6101`, `reset_b:62`, `time_die_reset:415`, `sideband_loss:81` and `linkup_loss:91`, and all of them pass with the gate. `reset_b:6209` also passes without the gate, with the same drop counts, so the held-back acks changed nothing there and no test shows the failure or checks the gate directly. | No. Counters only. |
 | A flit tail can go out empty under the round robin | A class that has used its picks is not served while another class with a message and its credits still has picks, even when only the first fits the room left, so the rest of the flit goes out empty and the round continues in the next flit. This is the Arbitration rule that gives shares in proportion to the weights. `wrr_mixed` moves about 0.90 messages per cycle at x16 where the classes alone would fill every slot. A credit link message waits for a flit in which no class with a message and its credits fits, so it is also kept out of such a tail. | No. A rate cost for classes of mixed message lengths. |
@@ -289,7 +291,7 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | The wire monitor judges warm link-ups only | The monitor's rule that every flit with the up flag names the restart sequence runs at warm link-ups. After a cold link-up the first flit with the up flag must name 0, and only the replay testbench (`linkup_restart`) checks that. | No. A test gap. |
 | The Cold link-up sentence of the AXI4 ports may be one cycle off | Reading `ag_axi_sub` while the specification was corrected suggested that `arready` rises only in the cycle after the last SLVERR beat first appears, where the specification says a new request may be accepted in the cycle that response is taken. This was found by reading and not simulated. | No. |
 | Three faults of a broken peer stop a simulation at a design assertion | A payload flit that finds every receive flit buffer busy (the peer broke the pacing rule) fires `ag_flit_recv.PacingKeepsBuffers`, a message that finds its receive store full (the peer broke its credits, or the own credit registers overfill a store) fires `ag_arb.RxNoOverflow`, and a W message whose WLAST disagrees with its burst length fires `ag_axi_mgr.WLastMatches`. The specification gives the outcome of each (dropped and counted as a CRC error, dropped with `ERR_STATUS.rxbuf_overflow`, carried to the far memory), and the hardware behaves so, but a simulation with a faulty peer model stops there. Moving these checks to the sending die was not done. Found by reading. | The first is recovered by replay. The second loses the message. The third gives the far memory a wrong WLAST. |
-| `make synth` times the design before placement only | The timing has ideal wires and clocks and no reset tree, recovery and removal are timed only in layout, and high-fanout nets are not buffered yet (the cold-start flag of `ag_train` drives 96 loads with a 988 ps slew on the worst path). Layout has finished four small cuts only. | Unknown until laid out. |
+| `make synth` times the design before placement only | The timing has ideal wires and clocks and no reset tree, recovery and removal are timed only in layout, and high-fanout nets are not buffered yet (an inverter of the cold-start flag of `ag_train` drives 90 loads with a 969 ps slew on the `kept_window` path of commit bc3e4df). Layout has finished five small cuts only. | Unknown until laid out. |
 | The synthesized netlist has not passed a top-level test | `make netlist-sim` now places the netlist on die A only and verilates every block of 8,000 cells or more into a library of its own, so no Verilator run needs more than 1.7 GB. Its build on the netlist of commit 10a4bb8 had not finished, so the test was not run. A trial build with only `ag_time` of die A from an older unit netlist, verilated as libraries, stopped on the `CtrlOneSlot` assertion of `ag_flit_send` about 114 cycles after reset, and whether the older netlist or the library wrappers caused it was not found. The reset-from-X run (`make netlist-x`) passed on the netlist of commit 10a4bb8, and no planted fault has shown that either test can fail. | Unknown. |
 | A payload word equal to the scrambler output on every active lane ends the receive lanes early | The receive lanes take the first cycle after lock with zero on every active lane, before descrambling, as the end of the peer's words. A payload that matches the scrambler output on all active lanes in one word cycle (64 bytes at x16, 16 at x4) looks the same, so the lanes drop the flit and the die retrains warm. Found by reasoning. | No. Replay resends the flit, and the resent flit meets another scrambler position. |
 | The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with 3 classes, a far store of 4 entries and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. | No. |
