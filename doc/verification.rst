@@ -1679,8 +1679,8 @@ listed miss that is met again fails it, so that the list only shrinks.
 Figures
 ~~~~~~~
 
-These are the figures of ``make coverage`` on the 127 top-level and 56 unit runs of ``bash .ci/run`` at
-commit 19db32c. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
+These are the figures of ``make coverage`` on the 139 top-level and 60 unit runs of ``bash .ci/run`` at
+commit 887245d. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
 because they hold only instances, plain assignments and functions of constants, and the only counters of the
 two CRC modules are in the excluded functions.
 
@@ -1721,8 +1721,8 @@ two CRC modules are in the excluded functions.
      - none
      - 0
    * - ``ag_credit_rx``
-     - 100.0% (24 of 24)
-     - 96.4% (27 of 28)
+     - 100.0% (26 of 26)
+     - 96.9% (31 of 32)
      - 4
    * - ``ag_credit_tx``
      - 100.0% (21 of 21)
@@ -1750,7 +1750,7 @@ two CRC modules are in the excluded functions.
      - 0
    * - ``ag_flit_send``
      - 96.5% (83 of 86)
-     - 96.8% (90 of 93)
+     - 96.8% (92 of 95)
      - 15
    * - ``ag_lane``
      - 100.0% (22 of 22)
@@ -1761,12 +1761,12 @@ two CRC modules are in the excluded functions.
      - 100.0% (35 of 35)
      - 0
    * - ``ag_lane_destripe``
-     - 100.0% (55 of 55)
-     - 97.9% (47 of 48)
+     - 100.0% (58 of 58)
+     - 97.8% (45 of 46)
      - 0
    * - ``ag_lane_rx``
-     - 97.1% (33 of 34)
-     - 97.9% (46 of 47)
+     - 100.0% (34 of 34)
+     - 100.0% (47 of 47)
      - 0
    * - ``ag_lane_tx``
      - 100.0% (44 of 44)
@@ -1865,12 +1865,12 @@ two CRC modules are in the excluded functions.
      - 93.3% (14 of 15)
      - 0
    * - ``ag_wrr``
+     - 100.0% (14 of 14)
      - 100.0% (13 of 13)
-     - 100.0% (15 of 15)
      - 7
    * - whole design
-     - 98.9% (1167 of 1180)
-     - 98.1% (1371 of 1397)
+     - 99.0% (1174 of 1186)
+     - 98.2% (1374 of 1399)
      - 115
 
 
