@@ -490,4 +490,6 @@ the RTL. The specification's Lanes, Replay, Flit format, Returns and Arbitration
      - medium
      - ``next_free_o`` of ``ag_flit_pack`` and ``det_slot_i`` of ``ag_stream`` are chain ports whose crossing
        times sum to the period with ``ag_flit``'s compare, and ``make synth`` times the assembled path.
-     - ``make pnr`` of ``ag_flit_pack``, ``ag_stream`` and ``ag_arb``, ``make synth`` (``kept_window``)
+     - ``make synth`` (``kept_window``, +1,083.7 ps before placement). ``make pnr`` of ``ag_flit_pack``
+       (+98.5 ps at ``next_free_o`` from ``pick_kept_i`` after global routing). ``ag_stream`` and ``ag_arb``
+       have not finished layout (README, known issues).
