@@ -731,6 +731,48 @@ must be there by then. The four crossing times (``PNR_PICK_1`` to ``PNR_PICK_4``
 proportion to each unit's own delay on the loop, taken from the whole-design timing of ``make synth``, but
 that run did not exist yet.
 
+The kept-slot window closes a second loop in the same cycle. A flagged beat at the stream queue head leaves
+``ag_stream`` at ``PNR_PICK_1`` and ``ag_arb`` as ``pick_kept_o`` at ``PNR_PICK_2``. The packer's free kept
+slots (``next_free_o`` of ``ag_flit_pack``) follow from the image update, ``ag_flit`` compares them with the
+time to the next flit choice, and the result reaches ``det_slot_i`` of ``ag_stream``, which sets the
+registered stream ready. With the default 40% delays at both ends the cut budgets along this loop added up
+to 3,750 ps, so every cut could pass while the assembled path failed. The two ends are now chain ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 46
+
+   * - Leg
+     - Ports
+     - Budget (ps)
+     - Timed by
+   * - stream queue head to ``tx_msg_o``
+     - ``PNR_PICK_1`` at 625
+     - 625
+     - ``ag_stream`` cut
+   * - through ``ag_arb`` to ``pick_kept_o``
+     - ``PNR_PICK_2`` at 1,250
+     - 625
+     - ``ag_arb`` cut
+   * - ``pick_kept_i`` to ``next_free_o``
+     - ``PNR_KEPT_1`` at 2,400
+     - 1,150
+     - ``ag_flit_pack`` cut
+   * - window compare in ``ag_flit``
+     - ``PNR_KEPT_2`` at 2,700
+     - 300
+     - ``make synth`` only (``kept_window``)
+   * - ``det_slot_i`` to the stream ready flop
+     - rest of the cycle
+     - 425
+     - ``ag_stream`` cut
+
+The packer gets the largest share because its image update is the deepest leg. The flow's synthesis of
+``ag_flit_pack`` alone, before placement, gives 818 ps from ``pick_kept_i`` and 852 ps from ``pick_msg_i``
+to ``next_free_o``. The compare in ``ag_flit`` is a two-bit minimum and a five-bit compare, and no cut holds
+it, so its 300 ps are checked only on the whole design before placement, as the ``kept_window`` path of
+``make synth``.
+
 ``make pnr-chain`` measures each leg on the flow's synthesis of one unit before placement, at WC, with the
 input's own delay taken off and a capturing register's setup time added (``syn/pnr/chain.tcl``). These are
 the legs measured so far:
