@@ -202,7 +202,8 @@ The receive side has its own mode register. It follows ``mode_i`` except when th
 where it stays in flit mode for 64 more cycles (``RxDrainCycles``). The alignment, deskew, framing, receive
 lane maps and width are kept meanwhile, so the peer's last flits still on the wire come out as beats and their
 headers reach ``ag_replay``. The loss timer keeps its marker interval as well, because a lower value written
-in a drain would end a timer that is already running and raise a marker error on every lane. A peer that resets can get its first train request to us over a short sideband before its
+in a drain would end a timer that is already running and raise a marker error on every lane.
+A peer that resets can get its first train request to us over a short sideband before its
 last flits have crossed a long wire, and without the drain their acks were lost. The one-way delay measured in
 the top-level tests (``make test-top``, ``lane_delay_*``) is the delay of the latest lane plus 4 cycles, so the last beat of a flit whose last word
 left the peer before it stopped arrives within about 50 cycles at the 40-cycle wire limit, inside the 64 cycles
