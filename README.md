@@ -34,22 +34,24 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   lost. Retrain on CRC, marker and replay thresholds, register and peer request and a peer whose lanes stop,
   back-off and retry, cold after repeated failure.
 - Lanes: striping at x16, x8 and x4, per-lane scramblers, markers with a flit's notice, nak words and the
-  flit-mode bit of markers read by a majority of the active lanes, bit alignment 0 to 31, 8-word elastic deskew (96 UI), lane reversal, first-K-good lane map, marker error counts
-  per lane. The receive lanes end at the peer's first all-zero word, so CRC and marker errors are counted only
-  on words the peer sent.
+  flit-mode bit of markers read by a majority of the active lanes, bit alignment 0 to 31, 8-word elastic deskew
+  (96 UI), lane reversal, first-K-good lane map, marker error counts per lane. The receive lanes end at the
+  peer's first all-zero word, so CRC and marker errors are counted only on words the peer sent.
 - Flits: packing with the per-width message cap (4, 8, 15), both CRCs and the ack fields regenerated per
   send, control flits with exact launch stamps, idle flits, three receive flit buffers, CRC gate and one
   message per cycle extraction.
-- Replay: go-back-N with 8-bit sequence numbers and a 32-flit replay buffer in one-port RAM, cumulative acks
-  in every header, nak words and header naks, nak timer, replay timeout, stale-nak guard, pacing of flits
-  resent at a wider width, the replay-limit retrain, and replay from the peer's expected sequence after a
-  warm retrain, applied before the first flit with the up flag, so nothing is lost, duplicated or reordered at a CRC error or a warm retrain. At a cold
-  link-up the surviving die counts the stream beats and coherence messages it drops.
+- Replay: go-back-N with 8-bit sequence numbers and a 32-flit replay buffer in one-port RAM, cumulative acks in
+  every header, nak words and header naks, nak timer, replay timeout, stale-nak guard, pacing of flits resent
+  at a wider width, the replay-limit retrain, and replay from the peer's expected sequence after a warm
+  retrain, applied before the first flit with the up flag, so nothing is lost, duplicated or reordered at a CRC
+  error or a warm retrain. At a cold link-up the surviving die counts the stream beats and coherence messages
+  it drops.
 - Classes and credits: head and data credits, each kind with reserved credits per class, a shared pool with
   caps and the bubble rule, header credit returns on twelve credit codes, credit link messages that leave out
   only what the header of the flit chosen beside them returns, weighted round robin in which a class waiting
-  for room keeps its picks. The receive buffer keeps 256 message heads, with a linked list per class, apart from 256 data entries
-  of 64 bytes, each store in its own register-file RAM with a free map, and the list links in a third.
+  for room keeps its picks. The receive buffer keeps 256 message heads, with a linked list per class, apart
+  from 256 data entries of 64 bytes, each store in its own register-file RAM with a free map, and the list
+  links in a third.
 - AXI4 subordinate and manager ports (512-bit data, 8-bit IDs, every burst type and size passed through) with
   32 reads and 32 writes tracked in acceptance and ID order. A warm retrain keeps every tracker. A cold
   link-up, or a link down for good, completes what is outstanding with SLVERR in acceptance order. The manager
