@@ -115,7 +115,7 @@ delayed lane, with the other lanes' skew on top.
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Share of the one-slot coherence classes at full rate at x16, weights 7, 3, 0 and then 1, 15, 4 (request, snoop, response) | weight over the sum of weights with 0 counting as 1, within two rounds' picks of the class over 8,000 cycles, a wait of at most two rounds of the others' picks | 0.6365, 0.2726, 0.0909 against 0.6364, 0.2727, 0.0909, then 0.0500, 0.7500, 0.2000 exactly. Longest wait of the weight-1 class 10 and 19 messages of the others (bounds 26 and 44) | `make test-top` (wrr_share) |
 | Picks per class at x16 with W (256-beat bursts), R, stream and the three one-slot coherence classes all waiting, weights 3, 6, 0, 12, 0, 11, 4, 13, 0 and then 1, 9, 0, 2, 0, 5, 3, 0, 7 (AW, W, AR, R, B, stream, request, snoop, response) | weight over the sum of the waiting classes' weights, within two rounds' picks of the class over 8,000 cycles | W, R, stream, request, snoop, response 921, 1,843, 1,692, 615, 1,993, 154 of 7,218 picks against 921, 1,843, 1,689, 614, 1,996, 154, then 2,400, 534, 1,332, 801, 267, 1,864 of 7,198 against 2,399, 533, 1,333, 800, 267, 1,866. About 0.90 picks per cycle, because a flit tail goes out empty while the classes that fit have used their picks | `make test-top` (wrr_mixed) |
-| Credit link messages against the counts owed for the messages the far ports delivered, deterministic streams both ways and coherence traffic at x16 and x4 | every link message carries every owed count, less only the return of the header of the flit chosen beside it | no short link message in 168 and 199 (x16) and 115 and 124 (x4) link messages | `make test-top` (link_credit_x16, link_credit_x4) |
+| Credit link messages against the counts owed for the messages the far ports delivered, deterministic streams both ways and coherence traffic at x16 and x4, shared caps 0 so that link messages turn urgent, and at x4 with the reset credits | every link message carries every owed count, less only the return of the header of the flit chosen beside it | no short link message in 1,303 and 1,145 (x16, 509 and 591 urgent), 414 and 385 (x4, 308 and 315 urgent) and 169 and 180 (x4, reset credits) link messages | `make test-top` (link_credit_x16, link_credit_x4, link_credit_x4_reset) |
 | Nak words with a consistent wrong sequence on some lanes (lane 0, the lower half, or all but one), x16, x8, x4 | replay from the lost flit, by round trip + 8 when more than half of the lanes are right and `NAK_TIMER` later otherwise, nothing lost | replay from the lost flit every time. Worst resend after the nak decision with lane 0 wrong, half wrong and one lane right: 29, 37, 37 cycles at x16 (round trip 30), 64, 88, 80 at x8 (113), 37, 53, 53 at x4 (54) | `make test-top` (nak_lanes_x16, nak_lanes_x8, nak_lanes_x4) |
 | Marker error counts after `AM_INTERVAL` is lowered from 4096 to 128 while both dies are disabled, wires of 2 to 40 cycles | zero | zero on every lane of both dies | `make test-top` (marker_drain, marker_drain_wires, marker_drain_late) |
 | Warm link-ups after register retrains under traffic at 0.8 and after a lane dies during a resend, wires of 12 and 17 cycles | every flit with the up flag names the restart sequence, no nak without a lost flit | 14 warm link-ups per direction at x16 and at x8, each with a restart and checked by the wire monitor, no nak after the register retrains, every nak of die B after a corrupted flit | `make test-top` (linkup_restart_x16, linkup_restart_x8) |
