@@ -922,8 +922,8 @@ kept-window leg from ``det_slot_i`` (``PNR_KEPT_2``, 2,700 ps) into the stream r
 path from the FIFO's read pointer to ``tx_msg_o`` −18.3 ps, and the worst path −185.3 ps from ``time_i[0]`` to
 ``late_o``, port to port through the two default 40% delays.
 
-``ag_arb`` was started again after ``ag_flit_pack`` was stopped, and its result is in the README's known
-issues.
+``ag_arb`` was started again after ``ag_flit_pack`` was stopped and was still in global placement when the
+release closed, so it has no figure of this release.
 
 The runs of the release before this one follow, with the settings of their branch unless said otherwise.
 
