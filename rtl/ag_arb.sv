@@ -271,6 +271,7 @@ module ag_arb
       .link_urgent_o    (link_urgent),
       .link_count_o     (link_count),
       .link_take_i      (link_pick),
+      .link_pending_i   (stage_spare_q),
       .link_back_i      (stage_drop),
       .link_back_count_i(stage_link.count)
   );

@@ -40,6 +40,7 @@ module ag_credit_rx
     input  logic                            link_take_i,
 
     // DROPPED LINK MESSAGE
+    input logic                            link_pending_i,  // a staged spare-room message can still drop
     input logic                            link_back_i,
     input logic [Codes-1:0][MsgCountW-1:0] link_back_count_i
 );
@@ -73,27 +74,28 @@ module ag_credit_rx
 
   // OWED COUNTS
   // The header amount is taken from a count at least as large, because the header registers are held
-  // invalid for a cycle after every decrease. The one exception is a link take in the cycle a payload flit
-  // is chosen while a header return is offered. That flit takes the offer in the next cycle, so the link
-  // message leaves the offered amount owed and the offer stays valid. Without a chosen flit the link message
-  // takes every count and the offer lapses.
+  // invalid for a cycle after every decrease. A link message leaves the offered amount owed, and the offer
+  // stays valid and unchanged until a payload flit takes it. While a spare-room message is staged its counts
+  // can still come back, so the header registers are not loaded from the owed counts until it has been placed
+  // or dropped.
   owed_t     [ Codes-1:0] avail;
   owed_t     [ Codes-1:0] offered;
   owed_t     [ Codes-1:0] owed_base;
   owed_t     [ Codes-1:0] owed_back;
-  credit_t   [ Codes-1:0] link_all;
-  credit_t   [ Codes-1:0] link_rest;
   credit_t   [ Codes-1:0] link_count;
   code_vec_t              freed;
   logic                   hdr_taken;
   logic                   hdr_hold;
   logic                   hdr_kept;
+  logic                   hdr_load;
+  logic                   hdr_valid_d;
   logic                   decrease;
 
   // A take while the header return is invalid carries nothing, so it changes nothing.
   assign hdr_taken = hdr_take_i && hdr_valid_q;
   assign hdr_hold  = hdr_valid_q && !hdr_taken;
-  assign hdr_kept  = link_take_i && hdr_hold && hdr_chosen_i;
+  assign hdr_kept  = link_take_i && hdr_hold;
+  assign hdr_load  = !hdr_kept && !link_pending_i;
   assign decrease  = hdr_taken || link_take_i;
 
   // CODES
@@ -104,7 +106,6 @@ module ag_credit_rx
     end
   end
 
-  // Both link counts are formed from registers, and the chosen flag only selects between them.
   always_comb begin
     for (int unsigned c = 0; c < Codes; c++) begin
       avail[c] = owed_q[c];
@@ -112,13 +113,7 @@ module ag_credit_rx
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
       end
       offered[c] = (hdr_hold && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
-      link_all[c] = (avail[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c]);
-      link_rest[c] = (avail[c] - offered[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - offered[c]);
-      if (hdr_chosen_i) begin
-        link_count[c] = link_rest[c];
-      end else begin
-        link_count[c] = link_all[c];
-      end
+      link_count[c] = (avail[c] - offered[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - offered[c]);
 
       owed_base[c] = avail[c];
       if (link_take_i) begin
@@ -154,6 +149,8 @@ module ag_credit_rx
   end
 
   // LINK MESSAGE TRIGGERS
+  // A spare-room message is flagged only where a header return will be on offer and not taken in its cycle,
+  // so it always leaves an offer behind that holds until the staged message is placed or dropped.
   code_vec_t owed_any;
   code_vec_t owed_high;
 
@@ -179,6 +176,15 @@ module ag_credit_rx
     end
   end
 
+  // HEADER RETURN
+  always_comb begin
+    if (hdr_load) begin
+      hdr_valid_d = (best.count != '0) && !decrease;
+    end else begin
+      hdr_valid_d = hdr_valid_q && !hdr_taken;
+    end
+  end
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,13 +205,13 @@ module ag_credit_rx
         multi_q     <= 1'b0;
         urgent_q    <= 1'b0;
       end else begin
-        owed_q <= owed_d;
-        if (!hdr_kept) begin
-          hdr_valid_q <= (best.count != '0) && !decrease;
+        owed_q      <= owed_d;
+        hdr_valid_q <= hdr_valid_d;
+        if (hdr_load) begin
           hdr_code_q  <= best.cls;
           hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
         end
-        multi_q  <= ((owed_any & (owed_any - code_vec_t'(1))) != '0) && !decrease;
+        multi_q  <= ((owed_any & (owed_any - code_vec_t'(1))) != '0) && !decrease && hdr_valid_d && !hdr_chosen_i;
         urgent_q <= (owed_high != '0) && !decrease;
       end
     end
@@ -243,7 +249,9 @@ module ag_credit_rx
   `AG_ASSERT(LinkTakeOwes, link_take_i |-> owed_q != '0)
   `AG_ASSERT(OfferKeptOverLink, hdr_kept |=> hdr_valid_o && $stable({hdr_code_o, hdr_count_o}))
   `AG_ASSERT(ChosenThenTaken, hdr_chosen_i |=> hdr_take_i)
-  `AG_ASSERT(OfferLapsesOverLink, link_take_i && !hdr_kept |=> !hdr_valid_o)
+  `AG_ASSERT(SpareLeavesOffer, link_multi_o |-> hdr_valid_o && !hdr_take_i)
+  `AG_ASSERT(NoOfferWhilePending, link_pending_i && !hdr_taken |=> $stable({hdr_valid_o, hdr_code_o, hdr_count_o}))
+  `AG_ASSERT(PendingTakeEmpties, link_pending_i && hdr_taken |=> !hdr_valid_o)
   `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
 
@@ -256,8 +264,10 @@ module ag_credit_rx
   `AG_COVER(TakeWhileInvalid, hdr_take_i && !hdr_valid_o)
   `AG_COVER(HdrTakeWithFree, hdr_taken && hdr_freed)
   `AG_COVER(UrgentRaised, urgent_q)
-  `AG_COVER(LinkWhileOffered, link_take_i && hdr_hold && !hdr_chosen_i)
-  `AG_COVER(LinkBesideChosen, hdr_kept)
+  `AG_COVER(LinkWhileOffered, hdr_kept && !hdr_chosen_i)
+  `AG_COVER(LinkBesideChosen, hdr_kept && hdr_chosen_i)
+  `AG_COVER(OfferHeldPending, link_pending_i && hdr_valid_o && !hdr_take_i)
+  `AG_COVER(TakeWhilePending, link_pending_i && hdr_taken)
   `AG_COVER(LinkBackWithTake, link_back_i && link_take_i)
 `endif
 
