@@ -1017,14 +1017,26 @@ the fit check rather than after it.
 
 Owed counts are 9 bits per credit code and rise two cycles after a read is picked. The header return (most owed
 code, ties to the lower code, at most 255) and both link message triggers are registered from the previous
-cycle's counts and held low for one cycle after any decrease, so a registered count is never above what is
-owed. A header take while the return is invalid carries nothing. The flit sender may decide on a payload flit
-for its header credit alone and take the credit a cycle later. A link message taken in the cycle a payload
-flit is chosen (``hdr_credit_chosen_i``) while the header return is offered therefore leaves the offered amount
-owed, and the offer stays valid and unchanged into the next cycle, when that flit's header takes it. A link
-message taken in any other cycle carries every owed count, and the offer lapses for a cycle. An empty payload
-flit therefore never goes out, and no amount left out of a link message waits for a later header. Both link
-counts are formed from registers, and the chosen flag only selects between them.
+cycle's counts and held low for one cycle after any decrease, except for an offer kept over a link take as
+described below, so a registered count is never above what is owed. A header take while the return is invalid
+carries nothing. The flit sender may decide on a payload flit for its header credit alone
+(``hdr_credit_chosen_i``) and take the credit a cycle later, so a valid offer stays valid until a header take,
+and an empty payload flit never goes out.
+
+A link message taken while the header return is offered and not taken in the same cycle leaves the offered
+amount owed and carries only the rest of that counter. The offer then stays valid and unchanged until a payload
+flit takes it, and the amount left out waits for that header take, which can be the header of the link
+message's own flit. A link message taken while no offer is held carries every owed count (each at most 255),
+less the amount of a header take in the same cycle. The link counts are formed from registers only.
+
+While the stage of ``ag_arb`` holds a spare-room link message (``stage_spare_q``, on ``link_pending_i``), the
+header registers are not loaded. The message can still be dropped and its counts owed again, and a header
+formed from the counts left after its take would return a smaller counter or nothing. An offer held when the
+message was picked stays until a payload flit takes it, and after that take no new offer is formed until the
+message has been placed or dropped. ``link_multi_o``, the spare-room trigger, is raised for the next cycle only
+when the header return will be valid in it and no payload flit is chosen in this cycle, whose take would fall in
+it. Every spare-room pick therefore meets an offer that is not being taken and leaves it behind, and no header is
+formed from counts that a staged message has taken.
 
 .. list-table:: Latencies
    :header-rows: 1
@@ -1060,8 +1072,8 @@ therefore run one way in each cycle:
 * From the ``ag_proto`` queue heads and the arbiter's stage through ``pick_valid_o`` and ``pick_msg_o`` into
   the packer's images. Nothing the packer computes from the pick returns to ``ag_arb`` in the same cycle.
 * From the registers of ``ag_flit_send`` and the packer's message count through the payload choice
-  (``hdr_credit_chosen_i``) to the select of the link counts in ``ag_credit_rx``, which ends in the owed
-  counters and the arbiter's stage.
+  (``hdr_credit_chosen_i``) into the spare-room trigger register of ``ag_credit_rx``. The choice reaches no
+  link count, owed counter or stage register in the same cycle.
 
 The queue heads of ``ag_proto`` come from flops, and their pop depends on them within the cycle as in any
 valid and ready handshake. One path does return to ``ag_proto``: a flagged beat taken on the kept path in
@@ -1101,9 +1113,13 @@ We size the defaults on these figures:
 
 Assertions: in ``ag_credit_tx`` a one-hot take only with a credit, eligibility equal to the direct formula,
 reservation, cap and pool bounds, pool conservation, returns within what is outstanding, the bubble kept after
-a shared request take, no take during a load. In ``ag_credit_rx`` the header count within the owed count and
-of a code 0 to 11, no owed counter saturation, the offer held over a link take only in the cycle a flit is
-chosen and lapsed otherwise, and a header take after every choice. In ``ag_wrr`` a one-hot grant only to an
+a shared request take, no take during a load. In ``ag_credit_rx`` a nonzero header count within the owed count
+and of a code 0 to 11, one-hot freed head pulses and a freed data pulse only with the head pulse of its class, a
+link take only while a count is owed, no owed counter saturation, owed counts within the store size, an offer
+kept valid and unchanged over a link take (``OfferKeptOverLink``), a valid offer that is not being taken
+whenever ``link_multi_o`` is high (``SpareLeavesOffer``), while a spare-room message is staged an offer that
+stays unchanged unless it is taken (``NoOfferWhilePending``) and none after a take (``PendingTakeEmpties``), a
+header take after every choice, and known valid and take signals. In ``ag_wrr`` a one-hot grant only to an
 open requester, a grant whenever an open requester is there, and requesters only among the waiting
 classes. In ``ag_arb`` no store overflow, a pick only while the link is up and the message
 fits, a link message taken only with ``pack_link_ok_i``, a drop only of a spare link message flagged to the
