@@ -493,3 +493,14 @@ the RTL. The specification's Lanes, Replay, Flit format, Returns and Arbitration
      - ``make synth`` (``kept_window``, +1,083.7 ps before placement). ``make pnr`` of ``ag_flit_pack``
        (+98.5 ps at ``next_free_o`` from ``pick_kept_i`` after global routing). ``ag_stream`` and ``ag_arb``
        have not finished layout (README, known issues).
+   * - L7
+     - A spare-room credit link message picked while no payload flit was chosen took the header amount on
+       offer with every other count. The header registers were then loaded from what was left, and the flit
+       chosen next returned nothing or a smaller counter, while ``ag_arb`` dropped the link message because its
+       flit had gone, so its counts were owed again. The case was x16 with every port active at 0.6, and it
+       happened in most tests with traffic.
+     - medium
+     - A link message leaves out a valid offer, which stays until a payload flit takes it, and no header return
+       is formed while a spare-room message is staged. A spare-room message is flagged only where an offer will
+       be valid and not taken in its cycle. This replaces the rule of L4.
+     - ``hdr_credit_x16``, the wire monitor's header return check, the credit proof
