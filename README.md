@@ -202,7 +202,7 @@ The runs on commits bfca000 and 10a4bb8 are in `doc/synthesis.rst`.
 
 `make pnr` lays the design out on ASAP7 in cuts of one unit each, because the whole design is over 500,000
 cells. The layout section of `doc/synthesis.rst` lists the cuts, the constraints, the die sizing and the
-units that no cut holds, and gives both corners, recovery and removal for every run. Five small cuts have
+units that no cut holds, and gives both corners, recovery and removal for every run. Four small cuts have
 finished with every net routed, no router DRC violation and no negative slack. The other runs were stopped,
 and their figures are from the last step they finished (`make pnr-report PNR_STAGE=grt`), so their DRC count
 is not known. A cut that is not in the table did not reach global routing or was not run, as the known issues
@@ -285,7 +285,7 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | Deterministic mode is refused on long wires at x8 and x4 | With D + r + 21 at x8 and D + r + 29 at x4, `DET_N` of at most 64 is possible up to about a 36-cycle wire at x8 and 28 at x4 (up to the 40-cycle wire at x16). Above that every write of `DET_N` is refused, as the specification requires. | No. |
 | One cover point is never hit | `make coverage` lists `ag_flit_pack.KeptFallback` in `COV_KNOWN_MISS` (`dv/coverage/coverage.mk`), so it prints KNOWN-MISS and does not fail the target, and fails it once hit. A flagged stream beat is accepted only for a flit with a free kept slot and is picked before that flit is chosen, so it can meet a flit without kept slots only when the link drops between its acceptance and its pick, deterministic mode is switched off before the link comes back, no flit is left to resend, and the open flit is chosen in the cycle the beat is picked. No test arranges this, and it was not shown to be unreachable. Five former cover points are now assertions, argued in the verification document. | No. A coverage gap, not a fault seen. |
 | The stream's acceptance window still depends on the kept pick of the same cycle | The window that `ag_stream` registers as its acceptance for the next cycle (`det_slot_o` of `ag_flit`) counts the flagged beat placed in the same cycle, so one path runs from the stream queue head through the kept pick of `ag_arb`, the packer's free kept slots and `ag_flit`'s compare back into `ag_stream`. Computing the window a cycle ahead would open it a cycle earlier and lengthen the deterministic path by a cycle. The layout cuts now budget the loop to the period (`PNR_KEPT_1` and `PNR_KEPT_2`, layout section of the synthesis notes). Measured: `make synth` of commit bc3e4df gives the whole path +1,083.7 ps at WC before placement (34 levels), leaving the packer at 1,755.1 ps and `ag_flit` at 1,855.5 ps. After global routing `ag_flit_pack` meets `next_free_o` at 2,400 ps with +98.5 ps from `pick_kept_i` and +0.3 ps worst (from `keep_i`). `ag_stream` had +239.2 ps from `det_slot_i` after placement and stopped in clock tree synthesis, and `ag_arb` was still in global placement (next row), so no cut of the loop has finished layout and `ag_flit`'s compare is timed by `make synth` only. | Not before placement. A setup failure after layout could accept a beat that finds no kept slot. |
-| Layout has finished on five small cuts only | `make pnr` finished `ag_det_bound`, `ag_sideband` and `ag_time` (RTL 10a4bb8) and `ag_wrr` (RTL bc3e4df, +113.1 ps at WC, +46.5 ps hold at BC) with every net routed, no DRC violation and no negative slack. This release's `ag_flit_pack` run reached global routing with +0.3 ps at WC and +48.1 ps hold at BC and was stopped in the first detailed routing pass at 19.6 GB, so that the test suite had memory. `ag_stream` stopped in clock tree synthesis: its hold repair reached the flow's buffer limit with 5,112 endpoints in violation and setup was −431.1 ps at `tx_msg_o`, because the port delays are taken from the ideal clock edge while the tree is propagated (found on this cut, which is larger than any that finished; the constraint method was not changed). `ag_arb` was started again late in the release and was still in global placement when the release closed. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing in the last release, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. The 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still +864.3 ps at WC after global routing. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut. | Unknown until laid out. |
+| Layout has finished on four small cuts only | `make pnr` finished `ag_det_bound`, `ag_sideband` and `ag_time` (RTL 10a4bb8) and `ag_wrr` (RTL bc3e4df, +113.1 ps at WC, +46.5 ps hold at BC) with every net routed, no DRC violation and no negative slack. This release's `ag_flit_pack` run reached global routing with +0.3 ps at WC and +48.1 ps hold at BC and was stopped in the first detailed routing pass at 19.6 GB, so that the test suite had memory. `ag_stream` stopped in clock tree synthesis: its hold repair reached the flow's buffer limit with 5,112 endpoints in violation and setup was −431.1 ps at `tx_msg_o`, because the port delays are taken from the ideal clock edge while the tree is propagated (found on this cut, which is larger than any that finished; the constraint method was not changed). `ag_arb` was started again late in the release and was still in global placement when the release closed. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing in the last release, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. The 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still +864.3 ps at WC after global routing. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut. | Unknown until laid out. |
 | `ag_regs` has not finished layout since its deterministic settings were registered | With `det_next_o` leaving from flops (integration commit 0974543), this release's run has +678.3 ps of setup slack at WC and +25.9 ps of hold slack at BC after global routing, and was stopped in detailed routing before it finished. The worst path is now `paddr_i[6]` to a counter flop (18 levels). The last release's run missed setup by 19.9 ps after global routing on the path from `pstrb_i[0]` to `det_next_o[10]`. | Unknown until routed. |
 | The survivor of a peer reset could take the reset peer's first acks as its own (fixed) | It can happen. A die cold-starts on entering link-up when it already holds the peer's credit and link-up messages. When the reset die enters link-up later than the survivor by more than the survivor's link-up burst and the sideband delay (a ping lost to a bit error alone delays it by 256 cycles), or when one of its own link-up messages is lost and resent 256 cycles later, its first flits with the up flag, which ack sequence 0, reach the survivor before the survivor's cold start. The survivor took header acks with its own up flag clear, so with its unacked flits spanning the wrap through 0 the drop counts of its cold start came out too low. `ag_flit` now takes such headers only while the receive lanes still take the flits of the lost link, as the specification's Replay section now says. A debug copy that printed every header the gate holds back showed such headers in `reset_b:6209` (14 headers acking sequence 0 on the survivor before its cold start, with its unacked flits across the wrap), `reset_a:6101`, `reset_b:62`, `time_die_reset:415`, `sideband_loss:81` and `linkup_loss:91`, and all of them pass with the gate. `reset_b:6209` also passes without the gate, with the same drop counts, so the held-back acks changed nothing there and no test shows the failure or checks the gate directly. | No. Counters only. |
 | A flit tail can go out empty under the round robin | A class that has used its picks is not served while another class with a message and its credits still has picks, even when only the first fits the room left, so the rest of the flit goes out empty and the round continues in the next flit. This is the Arbitration rule that gives shares in proportion to the weights. `wrr_mixed` moves about 0.90 messages per cycle at x16 where the classes alone would fill every slot. A credit link message waits for a flit in which no class with a message and its credits fits, so it is also kept out of such a tail. | No. A rate cost for classes of mixed message lengths. |
@@ -294,7 +294,7 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | The Cold link-up sentence of the AXI4 ports may be one cycle off | Reading `ag_axi_sub` while the specification was corrected suggested that `arready` rises only in the cycle after the last SLVERR beat first appears, where the specification says a new request may be accepted in the cycle that response is taken. This was found by reading and not simulated. | No. |
 | `make ci` was not timed on two cores in this release | The last two-core run (62 min 59 s, commit 10a4bb8) had 12 fewer top-level tests and 4 fewer unit tests. The runs of this release's eight-core `make ci` add up to 8,469 s against 5,652 s in the last record, partly because the eight runs and a layout shared the machine, so half of that plus the builds may come near the 90-minute target on two cores. | No. A CI time risk on a two-core machine. |
 | Three faults of a broken peer stop a simulation at a design assertion | A payload flit that finds every receive flit buffer busy (the peer broke the pacing rule) fires `ag_flit_recv.PacingKeepsBuffers`, a message that finds its receive store full (the peer broke its credits, or the own credit registers overfill a store) fires `ag_arb.RxNoOverflow`, and a W message whose WLAST disagrees with its burst length fires `ag_axi_mgr.WLastMatches`. The specification gives the outcome of each (dropped and counted as a CRC error, dropped with `ERR_STATUS.rxbuf_overflow`, carried to the far memory), and the hardware behaves so, but a simulation with a faulty peer model stops there. Moving these checks to the sending die was not done. Found by reading. | The first is recovered by replay. The second loses the message. The third gives the far memory a wrong WLAST. |
-| `make synth` times the design before placement only | The timing has ideal wires and clocks and no reset tree, recovery and removal are timed only in layout, and high-fanout nets are not buffered yet (an inverter of the cold-start flag of `ag_train` drives 90 loads with a 969 ps slew on the `kept_window` path of commit bc3e4df). Layout has finished five small cuts only. | Unknown until laid out. |
+| `make synth` times the design before placement only | The timing has ideal wires and clocks and no reset tree, recovery and removal are timed only in layout, and high-fanout nets are not buffered yet (an inverter of the cold-start flag of `ag_train` drives 90 loads with a 969 ps slew on the `kept_window` path of commit bc3e4df). Layout has finished four small cuts only. | Unknown until laid out. |
 | The synthesized netlist has not passed a top-level test | `make netlist-sim` now places the netlist on die A only and verilates every block of 8,000 cells or more into a library of its own, so no Verilator run needs more than 1.7 GB. Its build on the netlist of commit 10a4bb8 had not finished, so the test was not run. A trial build with only `ag_time` of die A from an older unit netlist, verilated as libraries, stopped on the `CtrlOneSlot` assertion of `ag_flit_send` about 114 cycles after reset, and whether the older netlist or the library wrappers caused it was not found. The reset-from-X run (`make netlist-x`) passed on the netlist of commit 10a4bb8, and no planted fault has shown that either test can fail. | Unknown. |
 | A payload word equal to the scrambler output on every active lane ends the receive lanes early | The receive lanes take the first cycle after lock with zero on every active lane, before descrambling, as the end of the peer's words. A payload that matches the scrambler output on all active lanes in one word cycle (64 bytes at x16, 16 at x4) looks the same, so the lanes drop the flit and the die retrains warm. Found by reasoning. | No. Replay resends the flit, and the resent flit meets another scrambler position. |
 | The proofs run at small sizes | The round robin is proved with 3 requesters and 2-bit weights (9 and 4 in the product), the credits with 3 classes, a far store of 4 entries and only the head kind. The round robin's bound at the product's sizes (127 takes) and the receive buffer's order and pick bound at 256 entries and 9 classes are checked in simulation only. The sum of credits across the link has no simulation check, because no module sees all of its terms. | No. |
