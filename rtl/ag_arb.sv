@@ -247,6 +247,7 @@ module ag_arb
   link_credit_msg_t                                   link_msg;
   logic             [NumCreditCodes-1:0][CreditW-1:0] link_count;
   logic                                               link_pick;
+  logic                                               spare_take;  // a link pick is for spare room
   class_vec_t                                         rx_freed_head;
   class_vec_t                                         rx_freed_data;
 
@@ -271,6 +272,7 @@ module ag_arb
       .link_urgent_o    (link_urgent),
       .link_count_o     (link_count),
       .link_take_i      (link_pick),
+      .link_spare_i     (spare_take),
       .link_pending_i   (stage_spare_q),
       .link_back_i      (stage_drop),
       .link_back_count_i(stage_link.count)
@@ -300,6 +302,7 @@ module ag_arb
   assign urgent_send  = link_urgent && (free_after != '0)
                         && !(beat_aligned && ((waiting & full_size) != '0));
   assign link_pick = can_pick && (spare_send || urgent_send);
+  assign spare_take = !urgent_send;
 
   // STREAM CREDIT BANK
   // In deterministic mode the share tier keeps up to StreamBankDepth stream credits of each kind taken ahead,
@@ -383,7 +386,7 @@ module ag_arb
   assign stage_load = link_pick || data_pick;
   assign stage_msg_d = link_pick ? msg_t'(link_msg) : data_msg;
   assign stage_len_d = link_pick ? 3'd1 : data_len;
-  assign stage_spare_d = link_pick && !urgent_send;
+  assign stage_spare_d = link_pick && spare_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

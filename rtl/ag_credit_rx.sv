@@ -38,10 +38,11 @@ module ag_credit_rx
     output logic                            link_urgent_o,  // a counter owes half its advertisement
     output logic [Codes-1:0][MsgCountW-1:0] link_count_o,
     input  logic                            link_take_i,
+    input  logic                            link_spare_i,   // the take is for spare room
 
     // DROPPED LINK MESSAGE
-    input logic                            link_pending_i,  // a staged spare-room message can still drop
-    input logic                            link_back_i,
+    input logic link_pending_i,  // a staged spare-room message can still drop
+    input logic link_back_i,
     input logic [Codes-1:0][MsgCountW-1:0] link_back_count_i
 );
 
@@ -69,15 +70,17 @@ module ag_credit_rx
   logic                   hdr_valid_q;
   logic      [ClassW-1:0] hdr_code_q;
   credit_t                hdr_count_q;
+  logic                   kept_q;  // offer left out of a link message, held until taken
   logic                   multi_q;
   logic                   urgent_q;
 
   // OWED COUNTS
   // The header amount is taken from a count at least as large, because the header registers are held
-  // invalid for a cycle after every decrease. A link message leaves the offered amount owed, and the offer
-  // stays valid and unchanged until a payload flit takes it. While a spare-room message is staged its counts
-  // can still come back, so the header registers are not loaded from the owed counts until it has been placed
-  // or dropped.
+  // invalid for a cycle after every decrease. A spare-room link message, or any link message in the cycle a
+  // payload flit is chosen, leaves a valid offer owed, and that offer is then held unchanged until a header
+  // takes it. An urgent message in any other cycle takes every count, and the offer lapses. While a
+  // spare-room message is staged its counts can still come back, so the header registers are not loaded from
+  // the owed counts until it has been placed or dropped.
   owed_t     [ Codes-1:0] avail;
   owed_t     [ Codes-1:0] offered;
   owed_t     [ Codes-1:0] owed_base;
@@ -86,16 +89,16 @@ module ag_credit_rx
   code_vec_t              freed;
   logic                   hdr_taken;
   logic                   hdr_hold;
-  logic                   hdr_kept;
-  logic                   hdr_load;
+  logic                   keep_link;
+  logic                   kept_d;
   logic                   hdr_valid_d;
   logic                   decrease;
 
   // A take while the header return is invalid carries nothing, so it changes nothing.
   assign hdr_taken = hdr_take_i && hdr_valid_q;
   assign hdr_hold  = hdr_valid_q && !hdr_taken;
-  assign hdr_kept  = link_take_i && hdr_hold;
-  assign hdr_load  = !hdr_kept && !link_pending_i;
+  assign keep_link = hdr_hold && (link_spare_i || hdr_chosen_i);
+  assign kept_d    = link_take_i ? keep_link : (hdr_hold && kept_q);
   assign decrease  = hdr_taken || link_take_i;
 
   // CODES
@@ -112,7 +115,7 @@ module ag_credit_rx
       if (hdr_taken && 32'(hdr_code_q) == c) begin
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
       end
-      offered[c] = (hdr_hold && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
+      offered[c] = (keep_link && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
       link_count[c] = (avail[c] - offered[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - offered[c]);
 
       owed_base[c] = avail[c];
@@ -177,11 +180,17 @@ module ag_credit_rx
   end
 
   // HEADER RETURN
+  logic hdr_load;
+
+  assign hdr_load = !kept_d && !link_pending_i;
+
   always_comb begin
-    if (hdr_load) begin
-      hdr_valid_d = (best.count != '0) && !decrease;
+    if (kept_d) begin
+      hdr_valid_d = 1'b1;
+    end else if (link_pending_i) begin
+      hdr_valid_d = hdr_hold && !link_take_i;
     end else begin
-      hdr_valid_d = hdr_valid_q && !hdr_taken;
+      hdr_valid_d = (best.count != '0) && !decrease;
     end
   end
 
@@ -193,6 +202,7 @@ module ag_credit_rx
       hdr_valid_q <= 1'b0;
       hdr_code_q  <= '0;
       hdr_count_q <= '0;
+      kept_q      <= 1'b0;
       multi_q     <= 1'b0;
       urgent_q    <= 1'b0;
     end else begin
@@ -202,11 +212,13 @@ module ag_credit_rx
         hdr_valid_q <= 1'b0;
         hdr_code_q  <= '0;
         hdr_count_q <= '0;
+        kept_q      <= 1'b0;
         multi_q     <= 1'b0;
         urgent_q    <= 1'b0;
       end else begin
         owed_q      <= owed_d;
         hdr_valid_q <= hdr_valid_d;
+        kept_q      <= kept_d;
         if (hdr_load) begin
           hdr_code_q  <= best.cls;
           hdr_count_q <= (best.count > owed_t'(CountMax)) ? CountMax : credit_t'(best.count);
@@ -227,8 +239,11 @@ module ag_credit_rx
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  owed_t hdr_owed;
-  logic  hdr_freed;
+  owed_t                      hdr_owed;
+  logic                       hdr_freed;
+  logic  [ClassW+MsgCountW:0] hdr_word;
+
+  assign hdr_word = {hdr_valid_q, hdr_code_q, hdr_count_q};
 
   always_comb begin
     hdr_owed  = '0;
@@ -247,10 +262,15 @@ module ag_credit_rx
   `AG_ASSERT(FreedOneHot, $onehot0(freed_head_i))
   `AG_ASSERT(FreedDataWithHead, (freed_data_i & ~freed_head_i) == '0)
   `AG_ASSERT(LinkTakeOwes, link_take_i |-> owed_q != '0)
-  `AG_ASSERT(OfferKeptOverLink, hdr_kept |=> hdr_valid_o && $stable({hdr_code_o, hdr_count_o}))
   `AG_ASSERT(ChosenThenTaken, hdr_chosen_i |=> hdr_take_i)
+  `AG_ASSERT(OfferKeptOverLink, link_take_i && keep_link && !flush_i |=> $stable(hdr_word))
+  `AG_ASSERT(OfferKeptUntilTaken, kept_q && hdr_hold && !link_take_i && !flush_i |=> $stable
+                                  (hdr_word))
+  `AG_ASSERT(OfferLapsesOverLink, link_take_i && !keep_link |=> !hdr_valid_o)
   `AG_ASSERT(SpareLeavesOffer, link_multi_o |-> hdr_valid_o && !hdr_take_i)
-  `AG_ASSERT(NoOfferWhilePending, link_pending_i && !hdr_taken |=> $stable({hdr_valid_o, hdr_code_o, hdr_count_o}))
+  `AG_ASSERT(SpareTakeKeeps, link_take_i && link_spare_i |-> keep_link && link_count != '0)
+  `AG_ASSERT(NoOfferWhilePending,
+             link_pending_i && !hdr_taken && !link_take_i && !flush_i |=> $stable(hdr_word))
   `AG_ASSERT(PendingTakeEmpties, link_pending_i && hdr_taken |=> !hdr_valid_o)
   `AG_ASSERT_KNOWN(HdrValidKnown, hdr_valid_o)
   `AG_ASSERT_KNOWN(TakeKnown, {hdr_take_i, link_take_i})
@@ -264,8 +284,9 @@ module ag_credit_rx
   `AG_COVER(TakeWhileInvalid, hdr_take_i && !hdr_valid_o)
   `AG_COVER(HdrTakeWithFree, hdr_taken && hdr_freed)
   `AG_COVER(UrgentRaised, urgent_q)
-  `AG_COVER(LinkWhileOffered, hdr_kept && !hdr_chosen_i)
-  `AG_COVER(LinkBesideChosen, hdr_kept && hdr_chosen_i)
+  `AG_COVER(LinkWhileOffered, link_take_i && keep_link && !hdr_chosen_i)
+  `AG_COVER(LinkBesideChosen, link_take_i && keep_link && hdr_chosen_i)
+  `AG_COVER(UrgentOverKept, link_take_i && kept_q && !keep_link)
   `AG_COVER(OfferHeldPending, link_pending_i && hdr_valid_o && !hdr_take_i)
   `AG_COVER(TakeWhilePending, link_pending_i && hdr_taken)
   `AG_COVER(LinkBackWithTake, link_back_i && link_take_i)
