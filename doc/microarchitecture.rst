@@ -524,9 +524,16 @@ three errors (a bad verdict, a cut flit and a flit without a buffer) can meet in
 queues them and ``rx_crc_err_o`` pulses once per cycle. A good payload flit is accepted while ``up_flag_i`` is
 high, whatever its sequence.
 
-``cold_start_i`` frees every buffer, drops the flit being collected and the extraction queue, clears the
-received sequence, restarts the transmit sequence at 0 and empties both packer images. The flit on the lanes
-and the one already staged still carry the old sequence number.
+``cold_start_i`` frees every buffer, drops the extraction queue, clears the received sequence, restarts the
+transmit sequence at 0 and empties both packer images. The flit on the lanes and the one already staged
+still carry the old sequence number.
+
+A received flit caught by the cold start still reaches its verdict, because a cold link-up exempts no flit
+from the specification's CRC count (Error counters). This covers a flit being collected at the cold start,
+one that starts or ends in its cycle and one whose verdict falls in it. Such a flit is counted as a CRC
+error if it fails and has no other effect. It writes and claims no buffer from the cold start cycle on and
+is never taken, so a good one is dropped. A start in the cold start cycle needs no buffer and so never
+overruns. Flits that start later are received as usual.
 
 Storage and checks
 ~~~~~~~~~~~~~~~~~~
@@ -542,9 +549,10 @@ exactly when predicted and only then, the stamp equal to ``time_i`` at launch, t
 is in flight, a constant width while flits run, payload only while the link is up, one-slot control messages,
 pick lengths of 1 to 5, free slots consistent with the slots used, an empty second packer image unless a flit
 is closed, a closed flit never empty, an arrival pulse before every start of flit and only one per flit,
-claims and writes only of owned buffers, extraction only of busy buffers, a bounded error queue, kept picks
-only of five-slot messages, kept beats within the keep of their image, the other classes behind the kept
-slots, and no flit choice earlier than the predicted one.
+claims and writes only of owned buffers, no claim or write in the cold start cycle or for a flit it caught,
+no take of a caught flit, extraction only of busy buffers, a bounded error queue, kept picks only of
+five-slot messages, kept beats within the keep of their image, the other classes behind the kept slots, and
+no flit choice earlier than the predicted one.
 
 ag_replay
 ---------

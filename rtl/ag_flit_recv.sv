@@ -140,6 +140,7 @@ module ag_flit_recv
   logic       [            1:0] index_q;
   logic                         drop_q;  // no buffer was free for the open flit
   logic                         held_q;  // the open flit holds a buffer
+  logic                         flush_q;  // a cold start caught the open flit
   logic       [    BufIdxW-1:0] buf_q;
   logic                         start;
   logic                         follow;
@@ -153,6 +154,7 @@ module ag_flit_recv
   logic                         holds_buf;
   logic       [            1:0] beat_index;
   logic       [    BufIdxW-1:0] beat_buf;
+  logic                         beat_flush;
 
   logic       [     StampW-1:0] arrive_stamp_q;
   logic                         arrive_pend_q;
@@ -188,6 +190,7 @@ module ag_flit_recv
   logic       [            1:0] tree_index_q;
   logic       [    BufIdxW-1:0] tree_buf_q;
   logic                         tree_held_q;
+  logic                         tree_flush_q;
   logic       [       CrcW-1:0] tree_part_q;
   logic       [       CrcW-1:0] tree_field_q;
   logic       [       CrcW-1:0] tree_rewound;
@@ -197,6 +200,7 @@ module ag_flit_recv
   logic                         crc0_ok_q;
 
   logic                         verdict;
+  logic                         live;  // a verdict that may act on the flit
   logic                         crc_ok;
   logic                         form_ok;
   logic                         good;
@@ -222,6 +226,10 @@ module ag_flit_recv
   // Only payload flits take a buffer, as idle and control flits have nothing to extract. A start of flit
   // before beat 3 drops the unfinished flit. A payload flit that finds every buffer busy is dropped whole and
   // counted with the CRC errors.
+  //
+  // A cold start frees every buffer, but a flit it catches still needs its verdict for the CRC count. Such a
+  // flit runs on without a buffer, flagged as flushed, and its verdict counts an error and does nothing else.
+  // A start in the cold start cycle claims no buffer, as the flush would lose the claim.
   always_comb begin
     alloc_ok  = |buf_free_i;
     alloc_buf = '0;
@@ -232,16 +240,17 @@ module ag_flit_recv
     end
   end
 
-  assign start      = rx_beat_valid_i && rx_beat_sof_i && !cold_start_i;
-  assign follow     = rx_beat_valid_i && !rx_beat_sof_i && open_q && !cold_start_i;
+  assign start      = rx_beat_valid_i && rx_beat_sof_i;
+  assign follow     = rx_beat_valid_i && !rx_beat_sof_i && open_q;
   assign truncate   = start && open_q && !drop_q;
   assign beat_hdr   = flit_hdr_t'(rx_beat_i[8*HdrByte+:32]);
-  assign needs_buf  = (beat_hdr.kind == FLIT_PAYLOAD);
+  assign needs_buf  = (beat_hdr.kind == FLIT_PAYLOAD) && !cold_start_i;
   assign overrun    = start && needs_buf && !alloc_ok;
   assign take       = (start && !overrun) || (follow && !drop_q);
-  assign holds_buf  = start ? needs_buf : held_q;
+  assign holds_buf  = start ? needs_buf : held_q && !cold_start_i;
   assign beat_index = start ? 2'd0 : index_q + 2'd1;
   assign beat_buf   = start ? alloc_buf : buf_q;
+  assign beat_flush = cold_start_i || (!start && flush_q);
 
   // A flit still open once the lanes have stopped taking flits was cut short by either die, and it is
   // dropped without a count. The last beat can come in the cycle the flit mode falls, so this acts a cycle
@@ -255,24 +264,27 @@ module ag_flit_recv
       drop_q  <= 1'b0;
       held_q  <= 1'b0;
       buf_q   <= '0;
-    end else if (cold_start_i) begin
-      open_q  <= 1'b0;
-      index_q <= '0;
-      drop_q  <= 1'b0;
-      held_q  <= 1'b0;
-    end else if (start) begin
-      open_q  <= 1'b1;
-      index_q <= 2'd0;
-      drop_q  <= overrun;
-      held_q  <= needs_buf && alloc_ok;
-      buf_q   <= alloc_buf;
-    end else if (follow) begin
-      open_q  <= (index_q != 2'd2);
-      index_q <= index_q + 2'd1;
-    end else if (cut) begin
-      open_q <= 1'b0;
-      drop_q <= 1'b0;
-      held_q <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      if (start) begin
+        open_q  <= 1'b1;
+        index_q <= 2'd0;
+        drop_q  <= overrun;
+        held_q  <= needs_buf && alloc_ok;
+        buf_q   <= alloc_buf;
+        flush_q <= 1'b0;
+      end else if (follow) begin
+        open_q  <= (index_q != 2'd2);
+        index_q <= index_q + 2'd1;
+      end else if (cut) begin
+        open_q <= 1'b0;
+        drop_q <= 1'b0;
+        held_q <= 1'b0;
+      end
+      if (cold_start_i) begin
+        held_q  <= 1'b0;
+        flush_q <= 1'b1;
+      end
     end
   end
 
@@ -416,6 +428,7 @@ module ag_flit_recv
       tree_index_q <= '0;
       tree_buf_q   <= '0;
       tree_held_q  <= 1'b0;
+      tree_flush_q <= 1'b0;
       tree_part_q  <= '0;
       tree_field_q <= '0;
     end else begin
@@ -423,6 +436,7 @@ module ag_flit_recv
       tree_index_q <= beat_index;
       tree_buf_q   <= beat_buf;
       tree_held_q  <= holds_buf;
+      tree_flush_q <= beat_flush;
       tree_part_q  <= tree_part;
       tree_field_q <= rx_beat_i[CrcOffset+:CrcW];
     end
@@ -459,7 +473,9 @@ module ag_flit_recv
   end
 
   // VERDICT
-  assign verdict = tree_valid_q && (tree_index_q == 2'd3) && !cold_start_i;
+  // Every verdict counts its errors. Only a flit clear of any cold start may act on its verdict.
+  assign verdict = tree_valid_q && (tree_index_q == 2'd3);
+  assign live    = verdict && !cold_start_i && !tree_flush_q;
   assign crc_ok  = crc0_ok_q && (half_crc == tree_field_q);
 
   always_comb begin
@@ -484,7 +500,7 @@ module ag_flit_recv
   // flit is accepted only with the expected sequence, so duplicates and flits after a gap are dropped with
   // their messages and credit return.
   assign good = crc_ok && form_ok;
-  assign taken = verdict && good && meta_up_q && up_flag_i;
+  assign taken = live && good && meta_up_q && up_flag_i;
   assign accept = taken && (meta_kind_q == FLIT_PAYLOAD) && (meta_seq_q == expected_seq_i);
   assign drain = accept && (meta_heads_q != '0);
 
@@ -537,18 +553,18 @@ module ag_flit_recv
       hdr_valid_q    <= 1'b0;
       hdr_q          <= '0;
     end else begin
-      ctrl_valid_q   <= verdict && good && (meta_kind_q == FLIT_CONTROL);
+      ctrl_valid_q   <= live && good && (meta_kind_q == FLIT_CONTROL);
       credit_valid_q <= accept && (meta_credit_count_q != '0);
-      up_q           <= verdict && good && meta_up_q;
+      up_q           <= live && good && meta_up_q;
       hdr_valid_q    <= taken;
-      if (verdict && good) begin
+      if (live && good) begin
         ctrl_q         <= ctrl_msg_t'(meta_slot0_q);
         ctrl_stamp_q   <= meta_stamp_q;
         credit_class_q <= meta_credit_class_q;
         credit_count_q <= meta_credit_count_q;
       end
       // the transmit side reads the ack fields of every good flit with the up flag, taken or not
-      if (verdict && good && meta_up_q) begin
+      if (live && good && meta_up_q) begin
         hdr_q <= meta_hdr_q;
       end
     end
@@ -586,6 +602,17 @@ module ag_flit_recv
   `AG_ASSERT(PacingKeepsBuffers, !overrun)
   `AG_COVER(BadCrc, verdict && !crc_ok)
   `AG_COVER(BadForm, verdict && crc_ok && !form_ok)
+  // cold start
+  `AG_ASSERT(NoBufferAtColdStart, cold_start_i |-> !wr_valid_o && (claim_o == '0))
+  `AG_ASSERT(FlushedWritesNothing, take && beat_flush |-> !wr_valid_o && (claim_o == '0))
+  `AG_ASSERT(FlushedHoldsNothing, flush_q |-> !held_q)
+  `AG_ASSERT(FlushedVerdictHoldsNothing, verdict && tree_flush_q |-> !tree_held_q)
+  `AG_ASSERT(FlushedNotTaken,
+             verdict && (tree_flush_q || cold_start_i) |-> !taken && !drain_valid_o)
+  `AG_ASSERT(FlushedNoResults, ($past(verdict && (tree_flush_q || cold_start_i))
+             |-> !ctrl_rx_valid_o && !rx_credit_valid_o && !rx_up_flag_o && !rx_hdr_valid_o))
+  `AG_COVER(FlushedBadCrc, verdict && tree_flush_q && !crc_ok)
+  `AG_COVER(ColdStartVerdict, verdict && cold_start_i)
   `AG_COVER(OutOfSequence, taken && (meta_kind_q == FLIT_PAYLOAD) && (meta_seq_q != expected_seq_i))
 
 endmodule

@@ -15,6 +15,7 @@ module ag_flitrecv_tb;
   localparam int unsigned MaxErrors = 10;
   localparam int unsigned FlitGap = 12;  // idle cycles after each flit, so extraction never falls behind
   localparam int unsigned LinkClass = 15;
+  localparam int unsigned BeatGaps[3] = '{0, 1, 3};  // idle cycles between beats at x16, x8 and x4
 
   // RECEIVE PATH
   logic                             clk_i;
@@ -25,6 +26,7 @@ module ag_flitrecv_tb;
   logic                             rx_beat_valid;
   logic                             rx_beat_sof;
   logic                             rx_flit_arrive;
+  logic                             cold_start;
   logic      [       NumBufs-1:0]   buf_free;
   logic                             wr_valid;
   logic      [       BufIdxW-1:0]   wr_buf;
@@ -58,7 +60,7 @@ module ag_flitrecv_tb;
       .time_i           (time_i),
       .flit_en_i        (1'b1),
       .up_flag_i        (1'b1),
-      .cold_start_i     (1'b0),
+      .cold_start_i     (cold_start),
       .expected_seq_i   (expected_seq),
       .rx_beat_i        (rx_beat),
       .rx_beat_valid_i  (rx_beat_valid),
@@ -93,7 +95,7 @@ module ag_flitrecv_tb;
   ) u_extract (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cold_start_i (1'b0),
+      .cold_start_i (cold_start),
       .wr_valid_i   (wr_valid),
       .wr_buf_i     (wr_buf),
       .wr_beat_i    (wr_beat),
@@ -203,6 +205,10 @@ module ag_flitrecv_tb;
   ctrl_msg_t   expect_ctrls[$];
   int unsigned expect_errors;
   int unsigned seen_errors;
+  int unsigned expect_up;  // good flits, each with the up flag
+  int unsigned expect_hdr;  // good flits taken
+  int unsigned seen_up;
+  int unsigned seen_hdr;
   int unsigned good_flits;
   int unsigned bad_flits;
   int unsigned messages_seen;
@@ -320,6 +326,8 @@ module ag_flitrecv_tb;
         expect_msgs.push_back(msgs[i]);
         expect_link.push_back(links[i]);
       end
+      expect_up++;
+      expect_hdr++;
       good_flits++;
     end
     send(flit);
@@ -334,9 +342,182 @@ module ag_flitrecv_tb;
       bad_flits++;
     end else begin
       expect_ctrls.push_back(message);
+      expect_up++;
+      expect_hdr++;
       good_flits++;
     end
     send(flit);
+  endtask
+
+  // COLD START
+  // A cold link-up flushes the receive buffer but exempts no flit from the CRC count. A flit is caught when
+  // the cold start falls between its first beat and the cycle after its last beat, which is its verdict, and
+  // a caught flit may give nothing but its error.
+  typedef enum int unsigned {
+    FLAW_NONE,
+    FLAW_FORMAT,
+    FLAW_BIT
+  } flaw_e;
+
+  typedef struct {
+    logic [FlitW-1:0] flit;
+    bit               caught;
+    int               first;  // cycle of beat 0, from the first beat sent
+    int               last;
+    string            text;
+  } cold_flit_t;
+
+  // A flit of either kind with the given flaw. A flipped bit always breaks one of the two CRCs. Unless the
+  // flit will be caught by the cold start, what it must produce is queued like any other flit.
+  function automatic logic [FlitW-1:0] cold_case_flit(input bit control, input flaw_e flaw,
+                                                      input logic [SeqW-1:0] seq, input bit caught,
+                                                      output string text);
+    logic      [FlitW-1:0] flit;
+    msg_t                  msgs  [$];
+    bit                    links [$];
+    bit                    bad_placed;
+    ctrl_msg_t             message;
+    if (control) begin
+      flit = control_flit(seq, flaw == FLAW_FORMAT, message);
+    end else begin
+      do flit = payload_flit(seq, flaw == FLAW_FORMAT, msgs, links, bad_placed);
+      while ((flaw == FLAW_FORMAT) && !bad_placed);
+    end
+    if (flaw == FLAW_BIT) flit[rand32()%FlitW] ^= 1'b1;
+    case (flaw)
+      FLAW_NONE: text = "good";
+      FLAW_FORMAT: text = "bad-format";
+      default: text = "corrupted";
+    endcase
+    text = {text, control ? " control flit" : " payload flit"};
+    if (flaw != FLAW_NONE) begin
+      expect_errors++;
+      bad_flits++;
+    end else if (!caught) begin
+      if (control) begin
+        expect_ctrls.push_back(message);
+      end else begin
+        foreach (msgs[i]) begin
+          expect_msgs.push_back(msgs[i]);
+          expect_link.push_back(links[i]);
+        end
+      end
+      expect_up++;
+      expect_hdr++;
+      good_flits++;
+    end
+    return flit;
+  endfunction
+
+  function automatic string width_name(input int unsigned gap);
+    case (gap)
+      0: return "x16";
+      1: return "x8";
+      default: return "x4";
+    endcase
+  endfunction
+
+  // Sends the flits one beat every gap + 1 cycles, the next flit one beat time after the last, and pulses
+  // the cold start at cycle cold_at counted from the first beat. The expected sequence restarts at the cold
+  // start. No buffer may be written or claimed in the cold start cycle or for a caught flit after it.
+  task automatic send_cold(ref cold_flit_t flits[$], input int unsigned gap, input int cold_at);
+    int beat_count;
+    int length;
+    beat_count = 4 * flits.size();
+    length = (beat_count - 1) * (gap + 1) + 1;
+    if (cold_at >= length) length = cold_at + 1;
+    for (int c = (cold_at < 0) ? cold_at : 0; c < length; c++) begin
+      int  beat;
+      bit  on_beat;
+      bit  caught_beat;
+      beat        = (c < 0) ? 0 : c / (gap + 1);
+      on_beat     = (c >= 0) && (c % (gap + 1) == 0) && (beat < beat_count);
+      caught_beat = on_beat && flits[beat/4].caught && (c >= cold_at);
+      rx_beat_valid  = on_beat;
+      rx_beat_sof    = on_beat && (beat % 4 == 0);
+      rx_flit_arrive = on_beat && (beat % 4 == 0);
+      rx_beat        = on_beat ? flits[beat/4].flit[BeatW*(beat%4)+:BeatW] : '0;
+      cold_start     = (c == cold_at);
+      if (c == cold_at) expected_seq = '0;
+      #1;
+      if ((c == cold_at) && (wr_valid || (claim != '0))) begin
+        fail($sformatf("buffer %s in the cold start cycle", wr_valid ? "written" : "claimed"));
+      end
+      if (caught_beat && (c != cold_at) && (wr_valid || (claim != '0))) begin
+        fail($sformatf("beat %0d of a caught %s %s a buffer", beat % 4, flits[beat/4].text,
+                       wr_valid ? "writes" : "claims"));
+      end
+      tick(1);
+    end
+    rx_beat_valid  = 1'b0;
+    rx_beat_sof    = 1'b0;
+    rx_flit_arrive = 1'b0;
+    cold_start     = 1'b0;
+    tick(FlitGap);
+  endtask
+
+  // Compares what came out so far with what the flits sent must give, then takes the outputs as the new
+  // baseline so that one fault is reported once.
+  task automatic check_outputs(input string what);
+    if (seen_errors != expect_errors) begin
+      fail($sformatf("%s: %0d CRC errors counted, %0d expected", what, seen_errors, expect_errors));
+    end
+    if (seen_up != expect_up) begin
+      fail($sformatf("%s: %0d up flags seen, %0d expected", what, seen_up, expect_up));
+    end
+    if (seen_hdr != expect_hdr) begin
+      fail($sformatf("%s: %0d headers taken, %0d expected", what, seen_hdr, expect_hdr));
+    end
+    if (expect_msgs.size() != 0) fail($sformatf("%s: %0d messages missing", what, expect_msgs.size()));
+    if (expect_ctrls.size() != 0) begin
+      fail($sformatf("%s: %0d control messages missing", what, expect_ctrls.size()));
+    end
+    expect_errors = seen_errors;
+    expect_up = seen_up;
+    expect_hdr = seen_hdr;
+    expect_msgs.delete();
+    expect_link.delete();
+    expect_ctrls.delete();
+  endtask
+
+  // One flit at a given beat spacing, or two back to back at x16, with the cold start anywhere from the
+  // cycle before the first beat to the verdict of the first flit. Any flit that starts after the cold
+  // start is a normal one and is sent with the restarted sequence. A normal flit of either kind follows.
+  task automatic cold_case(input int unsigned gap, input bit pair, input int cold_at, input bit control,
+                           input flaw_e flaw);
+    cold_flit_t           flits[$];
+    string                what;
+    int                   count;
+    logic      [SeqW-1:0] seq;
+    bit                   restarted;
+    count     = pair ? 2 : 1;
+    seq       = expected_seq;
+    restarted = 0;
+    for (int f = 0; f < count; f++) begin
+      cold_flit_t entry;
+      flaw_e      entry_flaw;
+      bit         entry_control;
+      entry.first   = 4 * f * (gap + 1);
+      entry.last    = entry.first + 3 * (gap + 1);
+      entry.caught  = (cold_at >= entry.first) && (cold_at <= entry.last + 1);
+      entry_control = (f == 0) ? control : chance(30);
+      entry_flaw    = (f == 0) ? flaw : flaw_e'(rand32() % 3);
+      if ((cold_at <= entry.first) && !restarted) begin
+        seq       = '0;
+        restarted = 1;
+      end
+      entry.flit = cold_case_flit(entry_control, entry_flaw, seq, entry.caught, entry.text);
+      if (!entry.caught && !entry_control && (entry_flaw == FLAW_NONE)) seq++;
+      flits.push_back(entry);
+    end
+    what = $sformatf("cold start %0d cycles after beat 0 of a %s at %s", cold_at, flits[0].text,
+                     width_name(gap));
+    if (pair) what = {what, $sformatf(", then a %s", flits[1].text)};
+    send_cold(flits, gap, cold_at);
+    check_outputs(what);
+    if (chance(30)) send_control(chance(30));
+    else send_payload(chance(30));
+    check_outputs({"flit after a ", what});
   endtask
 
   // CHECKS
@@ -345,6 +526,8 @@ module ag_flitrecv_tb;
       cycle++;
       time_i <= time_i + 1;
       if (crc_err) seen_errors++;
+      if (up_flag) seen_up++;
+      if (hdr_valid) seen_hdr++;
       if (hdr_valid && hdr.kind == FLIT_PAYLOAD && hdr.seq == expected_seq) begin
         expected_seq = expected_seq + 1'b1;
       end
@@ -381,12 +564,37 @@ module ag_flitrecv_tb;
     end
   endtask
 
+  // Every position of the cold start against one flit at x16, x8 and x4 beat spacing and against two flits
+  // back to back, for each flaw, with a normal flit before every case.
+  task automatic run_cold(input int unsigned rounds);
+    for (int r = 0; r < rounds; r++) begin
+      foreach (BeatGaps[g]) begin
+        for (int cold_at = -1; cold_at <= 3 * int'(BeatGaps[g] + 1) + 1; cold_at++) begin
+          for (int kind = 0; kind < 6; kind++) begin
+            run(1, 30, 30);
+            cold_case(BeatGaps[g], 0, cold_at, (kind % 2) != 0, flaw_e'(kind / 2));
+          end
+        end
+      end
+      for (int cold_at = -1; cold_at <= 4; cold_at++) begin
+        for (int kind = 0; kind < 6; kind++) begin
+          run(1, 30, 30);
+          cold_case(0, 1, cold_at, (kind % 2) != 0, flaw_e'(kind / 2));
+        end
+      end
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     errors = 0;
     cycle = 0;
     expect_errors = 0;
     seen_errors = 0;
+    expect_up = 0;
+    expect_hdr = 0;
+    seen_up = 0;
+    seen_hdr = 0;
     good_flits = 0;
     bad_flits = 0;
     messages_seen = 0;
@@ -396,6 +604,7 @@ module ag_flitrecv_tb;
     rx_beat_valid = 1'b0;
     rx_beat_sof = 1'b0;
     rx_flit_arrive = 1'b0;
+    cold_start = 1'b0;
     rst_ni = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "good";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -408,6 +617,7 @@ module ag_flitrecv_tb;
       "bad_length":  run(400, 50, 0);
       "bad_control": run(400, 50, 100);
       "mixed":       run(1000, 30, 30);
+      "cold_start":  run_cold(3);
       default:       fail($sformatf("no test named %s", test_name));
     endcase
     tick(30);
@@ -415,6 +625,8 @@ module ag_flitrecv_tb;
     if (expect_ctrls.size() != 0) fail($sformatf("%0d control messages never delivered", expect_ctrls.size()));
     if (seen_errors != expect_errors) fail($sformatf("%0d CRC errors counted, %0d flits with a bad format",
                                                      seen_errors, expect_errors));
+    if (seen_up != expect_up) fail($sformatf("%0d up flags seen, %0d good flits", seen_up, expect_up));
+    if (seen_hdr != expect_hdr) fail($sformatf("%0d headers taken, %0d good flits", seen_hdr, expect_hdr));
     if (errors == 0) begin
       $display("PASS flitrecv_%s seed=%0d cycles=%0d good=%0d bad=%0d messages=%0d", test_name, seed, cycle,
                good_flits, bad_flits, messages_seen);
