@@ -1498,6 +1498,15 @@ give no message, control message or credit return, must leave the sequence where
 once as a CRC error. Run against the receive path from before the length and control checks, the bad-length,
 bad-control and mixed tests fail.
 
+The cold-start test drives the cold start of both units into every cycle from the one before a flit's first
+beat to its verdict, for one flit with the beat spacing of x16, x8 and x4 and for two flits back to back at
+x16. The flit is good, bad in format or has one flipped bit, payload or control, between a normal flit before
+and after it. A flit the cold start catches must be counted once as a CRC error when it is bad and must give
+nothing else: no message, control message, credit return, up flag or taken header, and no buffer write or
+claim in the cold-start cycle or for its later beats. The flits after it come out as usual. Every test also
+counts the up flags and taken headers. Run against the receive path that dropped a caught flit uncounted, the
+cold-start test fails for every bad flit whose last beat or verdict falls in the cold-start cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 10 70
@@ -1517,6 +1526,10 @@ bad-control and mixed tests fail.
    * - ``flitrecv_mixed``
      - 504, 505
      - 1,000 flits, 30 % control and 30 % bad
+   * - ``flitrecv_cold_start``
+     - 506
+     - every cold-start position at three beat spacings and for two flits back to back, each kind of flit, three
+       rounds
 
 Running
 ~~~~~~~
@@ -2163,6 +2176,12 @@ yet are given in the README's known issues.
      - ``LinkBesideChosen``
    * - ``ag_credit_rx``
      - ``LinkBackWithTake``
+   * - ``ag_credit_rx``
+     - ``UrgentOverKept``
+   * - ``ag_credit_rx``
+     - ``OfferHeldPending``
+   * - ``ag_credit_rx``
+     - ``TakeWhilePending``
    * - ``ag_wrr``
      - ``RoundRestart``
    * - ``ag_wrr``

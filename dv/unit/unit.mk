@@ -26,7 +26,7 @@ UNIT_RELEASE_TESTS := release:tight:401 release:tight:402 release:wait:403 relea
   release:late:406 release:stall:407 release:reliable:408
 UNIT_DETBOUND_TESTS := detbound:saturate:451
 UNIT_FLITRECV_TESTS := flitrecv:good:501 flitrecv:bad_length:502 flitrecv:bad_control:503 flitrecv:mixed:504 \
-  flitrecv:mixed:505
+  flitrecv:mixed:505 flitrecv:cold_start:506
 UNIT_TESTS := $(UNIT_RXBUF_TESTS) $(UNIT_LANE_TESTS) $(UNIT_REPLAY_TESTS) $(UNIT_RELEASE_TESTS) $(UNIT_DETBOUND_TESTS) \
   $(UNIT_FLITRECV_TESTS)
 
