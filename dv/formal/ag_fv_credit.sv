@@ -24,6 +24,7 @@ module ag_fv_credit
     input logic hdr_chosen_i,  // payload flit chosen, its header return taken next cycle
     input logic hdr_take_i,  // header return sent
     input logic link_take_i,  // link credit message staged
+    input logic link_spare_i,  // the staged message fills spare room and can drop
     input logic link_send_i,  // staged message sent
     input logic link_drop_i,  // staged message dropped
     input logic [Classes-1:0][ReturnW-1:0] arrive_i  // returns reaching the sender
@@ -74,6 +75,7 @@ module ag_fv_credit
   logic                                        link_urgent;
   logic         [    Codes-1:0][MsgCountW-1:0] link_count;
   logic                                        stage_valid_q;
+  logic                                        stage_spare_q;
   logic         [    Codes-1:0][MsgCountW-1:0] stage_count_q;
 
   ag_credit_rx #(
@@ -103,14 +105,15 @@ module ag_fv_credit
       .link_urgent_o    (link_urgent),
       .link_count_o     (link_count),
       .link_take_i      (link_take_i),
+      .link_pending_i   (stage_spare_q),
       .link_back_i      (link_drop_i),
       .link_back_count_i(stage_count_q)
   );
 
   // FAR STORE AND RETURN PATH
   // A taken message is counted in the far store at once. Returns leave the far die in a header or in a
-  // staged link message, which is either sent or dropped and owed again, and reach the sender at any later
-  // cycle in any split.
+  // staged link message, which is either sent or, when it fills spare room, dropped and owed again. They
+  // reach the sender at any later cycle in any split.
   count_t [Classes-1:0] stored_q;
   flight_t [Classes-1:0] flying_q;
   sum_t [Classes-1:0] sent;
@@ -127,11 +130,13 @@ module ag_fv_credit
       stored_q      <= '0;
       flying_q      <= '0;
       stage_valid_q <= 1'b0;
+      stage_spare_q <= 1'b0;
       stage_count_q <= '0;
     end else if (cold_i) begin
       stored_q      <= '0;
       flying_q      <= '0;
       stage_valid_q <= 1'b0;
+      stage_spare_q <= 1'b0;
       stage_count_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Classes; c++) begin
@@ -140,31 +145,42 @@ module ag_fv_credit
       end
       if (link_take_i) begin
         stage_valid_q <= 1'b1;
+        stage_spare_q <= link_spare_i;
         stage_count_q <= link_count;
       end else if (link_send_i || link_drop_i) begin
         stage_valid_q <= 1'b0;
+        stage_spare_q <= 1'b0;
       end
     end
   end
 
   // AMOUNTS LEFT OUT OF A LINK MESSAGE
   // Owed at the link take, after a header return taken in that cycle and within the count field, less what
-  // the message carries.
+  // the message carries. The amount is kept until a header take, and a later link message raises it to its
+  // own amount where that is larger.
   logic                         chosen_q;
+  logic                         hdr_taken;
   logic [Codes-1:0][CountW-1:0] short_q;
   logic [Codes-1:0][CountW-1:0] short_d;
 
+  assign hdr_taken = hdr_take_i && hdr_valid;
+
   always_comb begin
     count_t owed_now;
+    count_t left_out;
     for (int unsigned k = 0; k < Codes; k++) begin
       owed_now = u_rx.owed_q[k];
-      if (hdr_take_i && hdr_valid && 32'(hdr_code) == k) begin
+      if (hdr_taken && 32'(hdr_code) == k) begin
         owed_now = owed_now - count_t'(hdr_count);
       end
       if (owed_now > count_t'({MsgCountW{1'b1}})) begin
         owed_now = count_t'({MsgCountW{1'b1}});
       end
-      short_d[k] = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
+      left_out = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
+      short_d[k] = hdr_taken ? '0 : short_q[k];
+      if (left_out > short_d[k]) begin
+        short_d[k] = left_out;
+      end
     end
   end
 
@@ -175,6 +191,32 @@ module ag_fv_credit
     end else begin
       chosen_q <= hdr_chosen_i;
       short_q  <= cold_i ? '0 : short_d;
+    end
+  end
+
+  // HEADER OFFER OF THE LAST CYCLE
+  logic                 pending_q;
+  logic                 kept_q;
+  logic                 offer_valid_q;
+  logic                 offer_taken_q;
+  credit_code_t         offer_code_q;
+  logic [MsgCountW-1:0] offer_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= 1'b0;
+      kept_q        <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_taken_q <= 1'b0;
+      offer_code_q  <= '0;
+      offer_count_q <= '0;
+    end else begin
+      pending_q     <= stage_spare_q && !cold_i;
+      kept_q        <= link_take_i && hdr_valid && !hdr_taken && !cold_i;
+      offer_valid_q <= hdr_valid;
+      offer_taken_q <= hdr_taken;
+      offer_code_q  <= hdr_code;
+      offer_count_q <= hdr_count;
     end
   end
 
@@ -192,12 +234,15 @@ module ag_fv_credit
     assume ((take_i & (take_i - 1'b1)) == '0);
     assume ((read_i & (read_i - 1'b1)) == '0);
     assume (!(link_send_i && link_drop_i));
+    assume (!link_spare_i || link_take_i);
     if (rst_ni) begin
       assume (hdr_take_i == chosen_q);
       assume ((take_i & ~eligible) == '0);
       assume (!cold_i || 32'(adv_sum) <= Entries);
       assume (!(cold_i && (take_i != '0 || read_i != '0 || link_take_i || hdr_take_i)));
       assume (!((link_send_i || link_drop_i) && !stage_valid_q));
+      assume (!link_drop_i || stage_spare_q);
+      assume (!link_spare_i || link_multi);
       assume (!(link_take_i && stage_valid_q && !link_send_i && !link_drop_i));
       assume (!link_take_i || u_rx.owed_q != '0);
       for (int unsigned c = 0; c < Classes; c++) begin
@@ -206,7 +251,7 @@ module ag_fv_credit
         assume (!cold_i || arrive_i[c] == '0);
       end
     end else begin
-      assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i && !hdr_chosen_i);
+      assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i && !hdr_chosen_i && !link_spare_i);
       assume (take_i == '0 && read_i == '0 && arrive_i == '0);
     end
   end
@@ -311,11 +356,23 @@ module ag_fv_credit
         assert (u_rx.owed_q[hdr_code] >= CountW'(hdr_count));
       end
 
-      // An amount is left out of a link message only when the next header returns it.
+      assert (!stage_spare_q || stage_valid_q);
+
+      // An amount left out of a link message stays on offer until a header take returns it.
       for (int unsigned k = 0; k < Codes; k++) begin
-        assert (short_q[k] == '0 || (hdr_take_i && hdr_valid && 32'(hdr_code) == k
-                                     && CountW'(hdr_count) >= short_q[k]));
+        assert (short_q[k] == '0 || (hdr_valid && 32'(hdr_code) == k && CountW'(hdr_count) >= short_q[k]));
       end
+
+      // offer over a link take and while a spare-room message can drop
+      assert (!kept_q || hdr_valid);
+      assert (!kept_q || hdr_code == offer_code_q);
+      assert (!kept_q || hdr_count == offer_count_q);
+      assert (!pending_q || hdr_code == offer_code_q);
+      assert (!pending_q || hdr_count == offer_count_q);
+      assert (!pending_q || hdr_valid == (offer_valid_q && !offer_taken_q));
+
+      // A spare-room message is picked only beside an offer that stays.
+      assert (!link_multi || (hdr_valid && !hdr_take_i));
     end
   end
 
