@@ -105,6 +105,7 @@ module ag_fv_credit
       .link_urgent_o    (link_urgent),
       .link_count_o     (link_count),
       .link_take_i      (link_take_i),
+      .link_spare_i     (link_spare_i),
       .link_pending_i   (stage_spare_q),
       .link_back_i      (link_drop_i),
       .link_back_count_i(stage_count_q)
@@ -156,18 +157,20 @@ module ag_fv_credit
 
   // AMOUNTS LEFT OUT OF A LINK MESSAGE
   // Owed at the link take, after a header return taken in that cycle and within the count field, less what
-  // the message carries. The amount is kept until a header take, and a later link message raises it to its
-  // own amount where that is larger.
+  // the message carries. The amount is kept until a header take. A later link message replaces it with its
+  // own, because that message carries or leaves out everything then owed.
   logic                         chosen_q;
   logic                         hdr_taken;
+  logic                         hdr_hold;
+  logic [Codes-1:0][CountW-1:0] left_out;
   logic [Codes-1:0][CountW-1:0] short_q;
   logic [Codes-1:0][CountW-1:0] short_d;
 
   assign hdr_taken = hdr_take_i && hdr_valid;
+  assign hdr_hold  = hdr_valid && !hdr_taken;
 
   always_comb begin
     count_t owed_now;
-    count_t left_out;
     for (int unsigned k = 0; k < Codes; k++) begin
       owed_now = u_rx.owed_q[k];
       if (hdr_taken && 32'(hdr_code) == k) begin
@@ -176,10 +179,11 @@ module ag_fv_credit
       if (owed_now > count_t'({MsgCountW{1'b1}})) begin
         owed_now = count_t'({MsgCountW{1'b1}});
       end
-      left_out = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
-      short_d[k] = hdr_taken ? '0 : short_q[k];
-      if (left_out > short_d[k]) begin
-        short_d[k] = left_out;
+      left_out[k] = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
+      if (link_take_i) begin
+        short_d[k] = left_out[k];
+      end else begin
+        short_d[k] = hdr_taken ? '0 : short_q[k];
       end
     end
   end
@@ -194,25 +198,54 @@ module ag_fv_credit
     end
   end
 
+  // OFFER KEPT OVER A LINK TAKE
+  // A spare-room take, or any link take beside a chosen flit, leaves out a valid offer that no header takes
+  // in the same cycle. The offer must then stay unchanged until a header take, or until an urgent take
+  // without a chosen flit carries every count and withdraws it.
+  logic                         keep_take;
+  logic                         urgent_take;  // urgent take without a chosen flit
+  logic                         held_q;
+  credit_code_t                 held_code_q;
+  logic         [MsgCountW-1:0] held_count_q;
+
+  assign keep_take   = link_take_i && hdr_hold && (link_spare_i || hdr_chosen_i);
+  assign urgent_take = link_take_i && !link_spare_i && !hdr_chosen_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= 1'b0;
+      held_code_q  <= '0;
+      held_count_q <= '0;
+    end else if (cold_i) begin
+      held_q <= 1'b0;
+    end else if (keep_take) begin
+      held_q       <= 1'b1;
+      held_code_q  <= hdr_code;
+      held_count_q <= hdr_count;
+    end else if (hdr_taken || link_take_i) begin
+      held_q <= 1'b0;
+    end
+  end
+
   // HEADER OFFER OF THE LAST CYCLE
-  logic                 pending_q;
-  logic                 kept_q;
-  logic                 offer_valid_q;
-  logic                 offer_taken_q;
-  credit_code_t         offer_code_q;
-  logic [MsgCountW-1:0] offer_count_q;
+  logic                         pending_q;
+  logic                         urgent_q;
+  logic                         offer_valid_q;
+  logic                         offer_taken_q;
+  credit_code_t                 offer_code_q;
+  logic         [MsgCountW-1:0] offer_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q     <= 1'b0;
-      kept_q        <= 1'b0;
+      urgent_q      <= 1'b0;
       offer_valid_q <= 1'b0;
       offer_taken_q <= 1'b0;
       offer_code_q  <= '0;
       offer_count_q <= '0;
     end else begin
       pending_q     <= stage_spare_q && !cold_i;
-      kept_q        <= link_take_i && hdr_valid && !hdr_taken && !cold_i;
+      urgent_q      <= urgent_take && !cold_i;
       offer_valid_q <= hdr_valid;
       offer_taken_q <= hdr_taken;
       offer_code_q  <= hdr_code;
@@ -363,16 +396,27 @@ module ag_fv_credit
         assert (short_q[k] == '0 || (hdr_valid && 32'(hdr_code) == k && CountW'(hdr_count) >= short_q[k]));
       end
 
-      // offer over a link take and while a spare-room message can drop
-      assert (!kept_q || hdr_valid);
-      assert (!kept_q || hdr_code == offer_code_q);
-      assert (!kept_q || hdr_count == offer_count_q);
+      // An urgent take beside no chosen flit carries every count and withdraws the offer.
+      if (urgent_take) begin
+        assert (left_out == '0);
+      end
+      assert (!urgent_q || !hdr_valid);
+      assert (!urgent_q || short_q == '0);
+
+      // offer left out of a link message and while a spare-room message can drop
+      assert (!held_q || hdr_valid);
+      assert (!held_q || hdr_code == held_code_q);
+      assert (!held_q || hdr_count == held_count_q);
       assert (!pending_q || hdr_code == offer_code_q);
       assert (!pending_q || hdr_count == offer_count_q);
-      assert (!pending_q || hdr_valid == (offer_valid_q && !offer_taken_q));
+      assert (!pending_q || hdr_valid == (offer_valid_q && !offer_taken_q && !urgent_q));
 
       // A spare-room message is picked only beside an offer that stays.
       assert (!link_multi || (hdr_valid && !hdr_take_i));
+
+      // held offer against the module's own flag
+      assert (held_q == u_rx.kept_q);
+      assert (short_q == '0 || held_q);
     end
   end
 
