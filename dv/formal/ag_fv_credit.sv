@@ -24,6 +24,7 @@ module ag_fv_credit
     input logic hdr_chosen_i,  // payload flit chosen, its header return taken next cycle
     input logic hdr_take_i,  // header return sent
     input logic link_take_i,  // link credit message staged
+    input logic link_spare_i,  // the staged message fills spare room and can drop
     input logic link_send_i,  // staged message sent
     input logic link_drop_i,  // staged message dropped
     input logic [Classes-1:0][ReturnW-1:0] arrive_i  // returns reaching the sender
@@ -74,6 +75,7 @@ module ag_fv_credit
   logic                                        link_urgent;
   logic         [    Codes-1:0][MsgCountW-1:0] link_count;
   logic                                        stage_valid_q;
+  logic                                        stage_spare_q;
   logic         [    Codes-1:0][MsgCountW-1:0] stage_count_q;
 
   ag_credit_rx #(
@@ -103,14 +105,16 @@ module ag_fv_credit
       .link_urgent_o    (link_urgent),
       .link_count_o     (link_count),
       .link_take_i      (link_take_i),
+      .link_spare_i     (link_spare_i),
+      .link_pending_i   (stage_spare_q),
       .link_back_i      (link_drop_i),
       .link_back_count_i(stage_count_q)
   );
 
   // FAR STORE AND RETURN PATH
   // A taken message is counted in the far store at once. Returns leave the far die in a header or in a
-  // staged link message, which is either sent or dropped and owed again, and reach the sender at any later
-  // cycle in any split.
+  // staged link message, which is either sent or, when it fills spare room, dropped and owed again. They
+  // reach the sender at any later cycle in any split.
   count_t [Classes-1:0] stored_q;
   flight_t [Classes-1:0] flying_q;
   sum_t [Classes-1:0] sent;
@@ -127,11 +131,13 @@ module ag_fv_credit
       stored_q      <= '0;
       flying_q      <= '0;
       stage_valid_q <= 1'b0;
+      stage_spare_q <= 1'b0;
       stage_count_q <= '0;
     end else if (cold_i) begin
       stored_q      <= '0;
       flying_q      <= '0;
       stage_valid_q <= 1'b0;
+      stage_spare_q <= 1'b0;
       stage_count_q <= '0;
     end else begin
       for (int unsigned c = 0; c < Classes; c++) begin
@@ -140,31 +146,45 @@ module ag_fv_credit
       end
       if (link_take_i) begin
         stage_valid_q <= 1'b1;
+        stage_spare_q <= link_spare_i;
         stage_count_q <= link_count;
       end else if (link_send_i || link_drop_i) begin
         stage_valid_q <= 1'b0;
+        stage_spare_q <= 1'b0;
       end
     end
   end
 
   // AMOUNTS LEFT OUT OF A LINK MESSAGE
   // Owed at the link take, after a header return taken in that cycle and within the count field, less what
-  // the message carries.
+  // the message carries. The amount is kept until a header take. A later link message replaces it with its
+  // own, because that message carries or leaves out everything then owed.
   logic                         chosen_q;
+  logic                         hdr_taken;
+  logic                         hdr_hold;
+  logic [Codes-1:0][CountW-1:0] left_out;
   logic [Codes-1:0][CountW-1:0] short_q;
   logic [Codes-1:0][CountW-1:0] short_d;
+
+  assign hdr_taken = hdr_take_i && hdr_valid;
+  assign hdr_hold  = hdr_valid && !hdr_taken;
 
   always_comb begin
     count_t owed_now;
     for (int unsigned k = 0; k < Codes; k++) begin
       owed_now = u_rx.owed_q[k];
-      if (hdr_take_i && hdr_valid && 32'(hdr_code) == k) begin
+      if (hdr_taken && 32'(hdr_code) == k) begin
         owed_now = owed_now - count_t'(hdr_count);
       end
       if (owed_now > count_t'({MsgCountW{1'b1}})) begin
         owed_now = count_t'({MsgCountW{1'b1}});
       end
-      short_d[k] = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
+      left_out[k] = link_take_i ? owed_now - count_t'(link_count[k]) : '0;
+      if (link_take_i) begin
+        short_d[k] = left_out[k];
+      end else begin
+        short_d[k] = hdr_taken ? '0 : short_q[k];
+      end
     end
   end
 
@@ -175,6 +195,61 @@ module ag_fv_credit
     end else begin
       chosen_q <= hdr_chosen_i;
       short_q  <= cold_i ? '0 : short_d;
+    end
+  end
+
+  // OFFER KEPT OVER A LINK TAKE
+  // A spare-room take, or any link take beside a chosen flit, leaves out a valid offer that no header takes
+  // in the same cycle. The offer must then stay unchanged until a header take, or until an urgent take
+  // without a chosen flit carries every count and withdraws it.
+  logic                         keep_take;
+  logic                         urgent_take;  // urgent take without a chosen flit
+  logic                         held_q;
+  credit_code_t                 held_code_q;
+  logic         [MsgCountW-1:0] held_count_q;
+
+  assign keep_take   = link_take_i && hdr_hold && (link_spare_i || hdr_chosen_i);
+  assign urgent_take = link_take_i && !link_spare_i && !hdr_chosen_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= 1'b0;
+      held_code_q  <= '0;
+      held_count_q <= '0;
+    end else if (cold_i) begin
+      held_q <= 1'b0;
+    end else if (keep_take) begin
+      held_q       <= 1'b1;
+      held_code_q  <= hdr_code;
+      held_count_q <= hdr_count;
+    end else if (hdr_taken || link_take_i) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  // HEADER OFFER OF THE LAST CYCLE
+  logic                         pending_q;
+  logic                         urgent_q;
+  logic                         offer_valid_q;
+  logic                         offer_taken_q;
+  credit_code_t                 offer_code_q;
+  logic         [MsgCountW-1:0] offer_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= 1'b0;
+      urgent_q      <= 1'b0;
+      offer_valid_q <= 1'b0;
+      offer_taken_q <= 1'b0;
+      offer_code_q  <= '0;
+      offer_count_q <= '0;
+    end else begin
+      pending_q     <= stage_spare_q && !cold_i;
+      urgent_q      <= urgent_take && !cold_i;
+      offer_valid_q <= hdr_valid;
+      offer_taken_q <= hdr_taken;
+      offer_code_q  <= hdr_code;
+      offer_count_q <= hdr_count;
     end
   end
 
@@ -192,12 +267,15 @@ module ag_fv_credit
     assume ((take_i & (take_i - 1'b1)) == '0);
     assume ((read_i & (read_i - 1'b1)) == '0);
     assume (!(link_send_i && link_drop_i));
+    assume (!link_spare_i || link_take_i);
     if (rst_ni) begin
       assume (hdr_take_i == chosen_q);
       assume ((take_i & ~eligible) == '0);
       assume (!cold_i || 32'(adv_sum) <= Entries);
       assume (!(cold_i && (take_i != '0 || read_i != '0 || link_take_i || hdr_take_i)));
       assume (!((link_send_i || link_drop_i) && !stage_valid_q));
+      assume (!link_drop_i || stage_spare_q);
+      assume (!link_spare_i || link_multi);
       assume (!(link_take_i && stage_valid_q && !link_send_i && !link_drop_i));
       assume (!link_take_i || u_rx.owed_q != '0);
       for (int unsigned c = 0; c < Classes; c++) begin
@@ -206,7 +284,7 @@ module ag_fv_credit
         assume (!cold_i || arrive_i[c] == '0);
       end
     end else begin
-      assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i && !hdr_chosen_i);
+      assume (!link_take_i && !link_send_i && !link_drop_i && !hdr_take_i && !hdr_chosen_i && !link_spare_i);
       assume (take_i == '0 && read_i == '0 && arrive_i == '0);
     end
   end
@@ -311,11 +389,34 @@ module ag_fv_credit
         assert (u_rx.owed_q[hdr_code] >= CountW'(hdr_count));
       end
 
-      // An amount is left out of a link message only when the next header returns it.
+      assert (!stage_spare_q || stage_valid_q);
+
+      // An amount left out of a link message stays on offer until a header take returns it.
       for (int unsigned k = 0; k < Codes; k++) begin
-        assert (short_q[k] == '0 || (hdr_take_i && hdr_valid && 32'(hdr_code) == k
-                                     && CountW'(hdr_count) >= short_q[k]));
+        assert (short_q[k] == '0 || (hdr_valid && 32'(hdr_code) == k && CountW'(hdr_count) >= short_q[k]));
       end
+
+      // An urgent take beside no chosen flit carries every count and withdraws the offer.
+      if (urgent_take) begin
+        assert (left_out == '0);
+      end
+      assert (!urgent_q || !hdr_valid);
+      assert (!urgent_q || short_q == '0);
+
+      // offer left out of a link message and while a spare-room message can drop
+      assert (!held_q || hdr_valid);
+      assert (!held_q || hdr_code == held_code_q);
+      assert (!held_q || hdr_count == held_count_q);
+      assert (!pending_q || hdr_code == offer_code_q);
+      assert (!pending_q || hdr_count == offer_count_q);
+      assert (!pending_q || hdr_valid == (offer_valid_q && !offer_taken_q && !urgent_q));
+
+      // A spare-room message is picked only beside an offer that stays.
+      assert (!link_multi || (hdr_valid && !hdr_take_i));
+
+      // held offer against the module's own flag
+      assert (held_q == u_rx.kept_q);
+      assert (short_q == '0 || held_q);
     end
   end
 
