@@ -2303,7 +2303,7 @@ counterpart in that module, which runs in every unit and top-level test.
      - 3 classes, far store of 4 entries, 3-bit counts
      - smtbmc with bitwuzla, k-induction of depth 1, unbounded
      - 9 classes, 256 entries, 9-bit counts
-     - 12 s
+     - 4 s
    * - ``wrr``
      - 3 requesters, 2-bit weights
      - ABC ``pdr``, unbounded
@@ -2330,11 +2330,11 @@ counterpart in that module, which runs in every unit and top-level test.
      - the same
      - 263 s
 
-The run times are wall-clock times on 8 cores shared with other jobs at a load average of about 30 (22 for
-``credit``), from one ``make formal`` (``wrr``) and from single runs of ``make build/formal/NAME.result``
-(``rxbuf``, ``credit``). The times of ``replay``, ``replay_progress``, ``axi_track`` and ``time_release`` are
-from a ``make JOBS=4 formal`` at the same load. Under a lighter load ``replay`` took 15 s, ``axi_track`` 12 s
-and ``time_release`` 79 to 106 s.
+The run times are wall-clock times on 8 cores shared with other jobs at a load average of about 30, from one
+``make formal`` (``wrr``) and from a single run of ``make build/formal/rxbuf.result``. The times of
+``replay``, ``replay_progress``, ``axi_track`` and ``time_release`` are from a ``make JOBS=4 formal`` at the
+same load. Under a lighter load ``replay`` took 15 s, ``axi_track`` 12 s and ``time_release`` 79 to 106 s.
+The time of ``credit`` is from a ``make JOBS=2 formal`` at a load average of 5 to 9.
 
 Receive buffer
 ~~~~~~~~~~~~~~
@@ -2413,11 +2413,14 @@ link count saturates one below a full store. Class 0 stands for a request class,
 and class 2 for a coherence request class with a data code.
 
 The harness adds the far store as a count per class, the header returns, a staged link credit message that is
-either sent or dropped and owed again, and returns in flight that reach the sender at any later cycle in any
-split. A payload flit may be chosen in any cycle, and its header take follows in the next. A cold start may
-come at any time. It loads any advertisement whose reservations and pool add up to at most ``Entries`` and
-clears the far side. The sender takes only eligible credits, one message per cycle, and a message counts in
-the far store from the cycle it is taken. The proof shows that:
+either sent or, if it was taken for spare room, dropped and owed again, and returns in flight that reach the
+sender at any later cycle in any split. A link message is taken only while a count is owed and no staged
+message stays in that cycle. It is taken for spare room (``link_spare_i``) only while ``link_multi_o`` is
+high, and any other take is urgent, whatever ``link_urgent_o`` shows. The staged spare-room flag drives
+``link_pending_i``. A payload flit may be chosen in any cycle, and its header take follows in the next. A cold
+start may come at any time. It loads any advertisement whose reservations and pool add up to at most
+``Entries`` and clears the far side. The sender takes only eligible credits, one message per cycle, and a
+message counts in the far store from the cycle it is taken. The proof shows that:
 
 * per class, the credits in use at the sender (reserved credits taken plus shared entries held) equal the
   far store's messages plus the credits owed, staged, in flight and in the sender's return register, so
@@ -2429,25 +2432,38 @@ the far store from the cycle it is taken. The proof shows that:
 * ``eligible_o`` equals the eligibility computed directly from the counts, and a request class takes a
   shared credit only while at least one further pool credit stays free (the bubble rule),
 * owed counts stay within the far store and a header return never offers more than is owed,
-* an amount is left out of a link credit message, beyond the count field's limit, only when the header take
-  of the next cycle returns at least that amount of the same code.
+* an amount left out of a link credit message, counted up to the count field's limit, stays on the code of
+  the valid header offer, with an offered count at least as large, until a header take returns it or a later
+  link message carries it,
+* after a link take for spare room or beside a chosen payload flit, an offer that was valid and not taken in
+  that cycle stays valid and unchanged until a header take, or until an urgent take without a chosen flit,
+* an urgent take without a chosen flit leaves nothing out of its message, and no offer is valid in the next
+  cycle,
+* while a spare-room message is staged, the offer's code and count hold and no new offer is formed, and a
+  valid offer lapses only on a header take or an urgent take without a chosen flit,
+* ``link_multi_o`` is high only while an offer is valid and not taken in the same cycle.
 
-With the offer kept over every link take, as if a flit were chosen in each, the step fails on the last
-property.
+Planted faults in scratch copies of ``ag_credit_rx`` fail bounded runs of 14 steps. Keeping the offer over
+every link take fails the urgent take's check at step 5. Dropping the kept offer after one cycle fails the
+match with ``kept_q`` at step 8, and without the two invariants named below, the left-out amount's check and
+the held offer's code and count at step 9. Loading the header registers while a spare-room message is
+staged fails the staged-message check at step 8.
 
 The per-class equations carry the induction. Without the total across the link and the bound of the far store's
-sum, the step still passes at 4 entries, so both follow from them. The proof passes by k-induction of depth 1
-in 12 s against a limit of 60 s. At 8 entries (4-bit counts) it passed in 322 s at depth 1 and in 113 s at
-depth 2 under a lighter load, both with about 90 s of processor time, and at 16 entries it was not decided
-within 5 minutes, so both are left out of the target. The earlier harness at the product's widths (9 classes
-with traffic in three, 256 entries) did not finish the step within 1,500 s.
+sum, the step still passes at 4 entries, so both follow from them. For the offer checks the harness also
+asserts that its held offer matches ``kept_q`` of ``ag_credit_rx`` and that an amount is left out only while
+an offer is held. The proof passes by k-induction of depth 1 in 4 s against a limit of 60 s. Outside the
+target, the same harness passed at 8 entries (4-bit counts) in 25 s at depth 1 and at depth 2, and at 16
+entries (5-bit counts) in 698 s at depth 1. Neither size is part of the target. An earlier harness
+at the product's widths (9 classes with traffic in three, 256 entries) did not finish the step within
+1,500 s.
 
 The proof leaves out the data credits, the mapping of classes 1, 3 and 5 onto their head returns and of the
 coherence classes onto codes 9 to 11, which is done in ``ag_arb``, and the stream credit bank. The data mirror
 is the same module as the head mirror and is not proved separately. The link message's urgency flags are not
 checked. A planted fault in a scratch copy of ``ag_credit_tx``, where a return to the reservation adds one
 credit too many, makes the proof fail (the step is no longer inductive). Bounded model checking of the same
-copy breaks the per-class equation and the total across the link in a trace of 8 cycles.
+copy breaks the per-class equation and the total across the link in a trace of 9 cycles.
 
 Weighted round robin
 ~~~~~~~~~~~~~~~~~~~~
