@@ -2105,6 +2105,10 @@ yet are given in the README's known issues.
    * - ``ag_flit_recv``
      - ``BadForm``
    * - ``ag_flit_recv``
+     - ``FlushedBadCrc``
+   * - ``ag_flit_recv``
+     - ``ColdStartVerdict``
+   * - ``ag_flit_recv``
      - ``OutOfSequence``
    * - ``ag_flit_recv``
      - ``CutSeen``
