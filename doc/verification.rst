@@ -728,17 +728,40 @@ five-slot ones and its tail can go out empty.
 The wire monitors check every credit link message against the credits owed by its sender (``owed_check``).
 The testbench counts the messages each die's ports deliver by credit code. Two rules follow from Returns:
 
-* Timing. The returns of the earlier payload flits and the link messages of the flit must cover every message
-  delivered at least four flit times and 16 cycles before the flit's first word, which bounds the pick of the
-  link message to its launch. The flit's own header does not count, because the header that may take a
-  counter from a link message belongs to the flit chosen in the cycle of the pick, which goes out earlier.
+* Timing. The returns of the earlier payload flits and the header and link messages of the flit must cover
+  every message delivered at least four flit times and 16 cycles before the flit's first word, which bounds
+  the pick of the link message to its launch. The flit's own header counts, because a header return on offer
+  when the link message is picked stays on offer until a payload flit takes it, and that can be the link
+  message's own flit.
 * Pairs. A coherence message with data owes on its class code and on that code plus 3, and a class is read
   out in delivery order. The returns on the two codes up to a link message must fit one prefix of the class's
-  messages, with the headers of the two flits before as slack. This rule needs no timing bound.
+  messages, with the flit's own header and the headers of the two flits before as slack. This rule needs no
+  timing bound.
 
 A count of 255 is exempt from both. ``link_credit_x16`` and ``link_credit_x4`` set the shared caps of every
 class but the stream to zero on both dies, so that two credits owed make a link message urgent.
 ``link_credit_x4_reset`` keeps the reset credits, with which link messages go out for spare room only.
+
+The same monitors check the header return of every new payload flit (``header_check``). The header carries
+the counter owed most as it stood when the return was formed, so its count must reach the largest lower
+bound the monitor holds for any code, capped at 255. The bound on code ``k`` is the number of
+messages of that code the sending die delivered up to a cutoff, less the returns on ``k`` in the headers of
+the die's earlier payload flits and in its link messages up to and including the second payload flit after
+this one. A link message made before the return can open the flit after next, so those link messages are
+taken off as well. The cutoff is the later of two cycles:
+
+* the first word of the previous new payload flit less 16 cycles. A header return stays on offer until a
+  payload flit takes it, so this flit's return was formed after the previous flit took its header, and the
+  16 cycles cover the steps from that take to the first word, as in the Timing rule.
+* the first word of the flit less four flit times and 16 cycles, the make-time allowance of the Timing rule.
+  A waiting header return makes a payload flit ready at the next choice, and Returns gives no closer bound.
+
+The second cutoff holds only while the sender may choose a new payload flit at every choice. A flit is
+therefore judged only when a new payload flit of the same flit-mode session went before it with no resent
+flit in between, and the check is switched on only on clean lanes with a wire short enough that the replay
+window never fills. Like ``owed_check`` it is switched on per test after the cold link-up, because across a
+cold link-up, and for the responses and W beats the bridge makes itself, the messages delivered no longer
+match the credits owed.
 
 .. list-table::
    :header-rows: 1
@@ -791,7 +814,6 @@ class but the stream to zero on both dies, so that two credits owed make a link 
      - 724
      - as ``link_credit_x4`` with the reset credits, 40,000 cycles and no urgency required
      - as above
-
 Deterministic latency
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -369,7 +369,7 @@ module ag_tb_mon
     gap_others[cls] = 0;
   endfunction
 
-  function automatic void count_flit(input flit_hdr_t hdr, input int unsigned head_slot[$]);
+  function automatic void count_flit(input flit_hdr_t hdr, input int unsigned head_slot[$], input bit fresh);
     logic [7:0] head;
     logic [7:0] count;
     int unsigned link_count[NumCreditCodes];
@@ -396,6 +396,7 @@ module ag_tb_mon
       end
     end
     if (hdr.credit_count != 0) add_credit(int'(hdr.credit_class), int'(hdr.credit_count));
+    header_note(hdr, link_count, fresh);
     if (link_seen) owed_verify(hdr, link_count);
     header_code[1] = header_code[0];
     header_count[1] = header_count[0];
@@ -415,10 +416,10 @@ module ag_tb_mon
 
   // OWED CREDITS
   // The sending die owes one credit on a code for every message its ports deliver. A credit link message
-  // carries every counter in full, less only what the header of the payload flit chosen in the cycle of its
-  // pick returns, and that flit goes out ahead of it. The returns of the earlier flits and the link messages
-  // of this one therefore cover every message delivered before the link message was made. The header of the
-  // link message's own flit is chosen later and does not count.
+  // carries every counter in full, less only the header return on offer when it is picked. That return stays
+  // on offer until a payload flit takes it, at the latest the link message's own flit. The returns of the
+  // earlier flits and the header and link messages of this one therefore cover every message delivered
+  // before the link message was made.
   //
   // Make time. The link message goes into the flit being packed, or opens the next one when that closes
   // first. That flit can wait behind a closed flit, the flit on the lanes and a control flit, so the launch
@@ -428,9 +429,9 @@ module ag_tb_mon
   //
   // Pairs. A coherence message with data owes on its class code and on that code plus 3 when it is read out,
   // and a class is read out in the order its port delivers. The returns up to a link message on the two codes
-  // must therefore fit one prefix of the class's messages. Headers of the two flits before may have been
-  // chosen after the pick and add to either code, so each code gets that much slack below. This needs no
-  // bound on the make time.
+  // must therefore fit one prefix of the class's messages. The flit's own header and the headers of the two
+  // flits before may have been formed after the pick and add to either code, so each code gets that much
+  // slack below. This needs no bound on the make time.
   localparam int unsigned OwedHistory = 256;
   localparam int unsigned OwedFlits = 4;
   localparam int unsigned OwedPipe = 16;
@@ -487,6 +488,7 @@ module ag_tb_mon
       header_code[i] = 0;
       header_count[i] = 0;
     end
+    header_restart();
   endfunction
 
   function automatic int unsigned owed_slot(input longint unsigned at);
@@ -553,7 +555,7 @@ module ag_tb_mon
     for (int k = 0; k < NumCreditCodes; k++) begin
       least[k] = (cutoff == 0) ? 0 : delivered_log[owed_slot(cutoff)][k];
       header[k] = (hdr.credit_count != 0 && int'(hdr.credit_class) == k) ? int'(hdr.credit_count) : 0;
-      back[k] = tb_credits_back[Dir][k] - header[k];
+      back[k] = tb_credits_back[Dir][k];
       counts = {counts, $sformatf("%s%0d", (k == 0) ? "" : ",", link_count[k])};
       if (back[k] < least[k] && link_count[k] < OwedMost) short = 1;
     end
@@ -567,8 +569,8 @@ module ag_tb_mon
       head_code = int'(CLS_CREQ) + c;
       data_code = head_code + CohDataCode;
       if (link_count[head_code] >= OwedMost || link_count[data_code] >= OwedMost) continue;
-      head_slack = 0;
-      data_slack = 0;
+      head_slack = header[head_code];
+      data_slack = header[data_code];
       for (int i = 0; i < 2; i++) begin
         if (header_code[i] == head_code) head_slack += header_count[i];
         if (header_code[i] == data_code) data_slack += header_count[i];
@@ -587,9 +589,143 @@ module ag_tb_mon
       if (back[k] < least[k] && link_count[k] < OwedMost)
         mon_error($sformatf({"flit %0d at cycle %0d: credit link message carries %0d on code %0d (codes 0 to 11: %s, ",
                              "header %0d on code %0d). %0d messages of code %0d were delivered by cycle %0d, and ",
-                             "the earlier flits and the link message return %0d, %0d short"}, flits, flit_start,
-                            link_count[k], k, counts, hdr.credit_count, hdr.credit_class, least[k], k, cutoff,
-                            back[k], least[k] - back[k]));
+                             "the earlier flits with this flit's header and link messages return %0d, %0d short"},
+                            flits, flit_start, link_count[k], k, counts, hdr.credit_count, hdr.credit_class, least[k],
+                            k, cutoff, back[k], least[k] - back[k]));
+  endfunction
+
+  // HEADER RETURNS
+  // A header returns the counter owed most, up to 255, as it stood when the return was formed. A return stays
+  // on offer until a payload flit takes it, so it was formed after the previous new payload flit took its
+  // header, which is within the pipeline allowance before that flit's launch. A waiting return also makes a
+  // payload flit ready at the next choice, so it was formed within the make time before this flit's launch.
+  // Messages delivered by the later of the two cycles were owed then. Taking off the returns of the earlier
+  // headers, and of the link messages up to two flits on (one made ahead of the return can open the flit after
+  // next), leaves a lower bound of each counter.
+  //
+  // The make-time bound needs a sender that may choose a new payload flit at every choice. A flit is judged
+  // only after a new payload flit of the same session with no resent flit since, and the check is switched on
+  // only on clean lanes with a wire short enough that the replay window never fills.
+  localparam int unsigned HeaderAfter = 2;         // later flits whose link messages are taken off
+  localparam int unsigned HeaderShown = 8;         // failures reported in full
+
+  typedef struct {
+    longint unsigned at;
+    int unsigned flit;
+    int unsigned code;
+    int unsigned count;
+    int unsigned counted;                          // value of header_counted after this flit
+    longint unsigned cutoff;
+    int unsigned delivered[NumCreditCodes];        // messages delivered by the cutoff
+    int unsigned headers[NumCreditCodes];          // returns in the headers of the earlier flits
+  } header_wait_t;
+
+  bit header_check;
+  bit header_prev_valid;                           // a new payload flit went before, no resent one since
+  int unsigned header_prev_session;                // value of sessions at that flit
+  longint unsigned header_prev_at;                 // its first word
+  int unsigned header_counted;                     // payload flits counted since the last cold link-up
+  int unsigned header_back[NumCreditCodes];        // returns in headers
+  int unsigned link_back[NumCreditCodes];          // returns in credit link messages
+  header_wait_t header_wait[$];
+  int unsigned header_checked;
+  int unsigned header_bounded;                     // checks with a bound above zero
+  int unsigned header_tight;                       // checks whose header count equals the bound
+  int unsigned header_largest;                     // largest bound
+  int unsigned header_failures;
+
+  initial begin
+    header_check = 0;
+    header_checked = 0;
+    header_bounded = 0;
+    header_tight = 0;
+    header_largest = 0;
+    header_failures = 0;
+    header_restart();
+  end
+
+  function automatic void header_restart();
+    header_prev_valid = 0;
+    header_prev_session = 0;
+    header_prev_at = 0;
+    header_counted = 0;
+    for (int k = 0; k < NumCreditCodes; k++) begin
+      header_back[k] = 0;
+      link_back[k] = 0;
+    end
+    header_wait.delete();
+  endfunction
+
+  // called for every payload flit counted, fresh for a new one
+  function automatic void header_note(input flit_hdr_t hdr, input int unsigned link_count[NumCreditCodes],
+                                      input bit fresh);
+    header_wait_t entry;
+    longint unsigned make_cutoff;
+    longint unsigned take_cutoff;
+
+    // this flit, judged once two more are counted
+    header_counted++;
+    if (header_check && fresh && header_prev_valid && header_prev_session == sessions) begin
+      make_cutoff = (flit_start > longint'(owed_lag())) ? flit_start - longint'(owed_lag()) : 0;
+      take_cutoff = (header_prev_at > longint'(OwedPipe)) ? header_prev_at - longint'(OwedPipe) : 0;
+      entry.at = flit_start;
+      entry.flit = flits;
+      entry.code = int'(hdr.credit_class);
+      entry.count = int'(hdr.credit_count);
+      entry.counted = header_counted;
+      entry.cutoff = (make_cutoff > take_cutoff) ? make_cutoff : take_cutoff;
+      for (int k = 0; k < NumCreditCodes; k++) begin
+        entry.delivered[k] = (entry.cutoff == 0) ? 0 : delivered_log[owed_slot(entry.cutoff)][k];
+        entry.headers[k] = header_back[k];
+      end
+      if (now - entry.cutoff < longint'(OwedHistory)) header_wait.push_back(entry);
+    end
+    if (fresh) begin
+      header_prev_valid = 1;
+      header_prev_session = sessions;
+      header_prev_at = flit_start;
+    end
+
+    // returns of this flit
+    if (hdr.credit_count != 0 && int'(hdr.credit_class) < NumCreditCodes)
+      header_back[hdr.credit_class] += int'(hdr.credit_count);
+    for (int k = 0; k < NumCreditCodes; k++) link_back[k] += link_count[k];
+
+    while (header_wait.size() != 0 && header_wait[0].counted + HeaderAfter <= header_counted)
+      header_judge(header_wait.pop_front());
+  endfunction
+
+  function automatic void header_judge(input header_wait_t entry);
+    int least[NumCreditCodes];
+    int bound;
+    int most;
+    string counts;
+    bound = 0;
+    most = 0;
+    counts = "";
+    for (int k = 0; k < NumCreditCodes; k++) begin
+      least[k] = int'(entry.delivered[k]) - int'(entry.headers[k]) - int'(link_back[k]);
+      if (least[k] < 0) least[k] = 0;
+      if (least[k] > bound) begin
+        bound = least[k];
+        most = k;
+      end
+      counts = {counts, $sformatf("%s%0d", (k == 0) ? "" : ",", least[k])};
+    end
+    if (bound > int'(OwedMost)) bound = int'(OwedMost);
+    header_checked++;
+    if (bound > 0) header_bounded++;
+    if (bound > 0 && int'(entry.count) == bound) header_tight++;
+    if (bound > int'(header_largest)) header_largest = bound;
+    if (int'(entry.count) >= bound) return;
+
+    header_failures++;
+    if (header_failures > HeaderShown) return;
+    mon_error($sformatf({"flit %0d at cycle %0d: header returns %0d on code %0d, but code %0d owed at least %0d ",
+                         "(%0d delivered by cycle %0d, %0d back in earlier headers, %0d in link messages up to ",
+                         "two flits later; least owed on codes 0 to 11: %s)"}, entry.flit, entry.at, entry.count,
+                        entry.code, most, bound, entry.delivered[most], entry.cutoff, entry.headers[most],
+                        link_back[most], counts));
   endfunction
 
   function automatic void replay_payload(input flit_hdr_t hdr, input int unsigned msgs,
@@ -628,16 +764,17 @@ module ag_tb_mon
       sent_flit[hdr.seq] = flit;
       sent_known[hdr.seq] = 1;
       sent_cut[hdr.seq] = 0;
-      count_flit(hdr, head_slot);
+      count_flit(hdr, head_slot, 1);
     end else if (behind <= ReplayWindow) begin
       replayed_flits++;
+      header_prev_valid = 0;
       if (sent_known[hdr.seq] && ((sent_flit[hdr.seq] ^ flit) & replay_mask) != '0)
         mon_error($sformatf("flit %0d: replay of payload sequence %0d differs from the original", flits, hdr.seq));
       if (sent_cut[hdr.seq]) begin
         sent_flit[hdr.seq] = flit;
         sent_known[hdr.seq] = 1;
         sent_cut[hdr.seq] = 0;
-        count_flit(hdr, head_slot);
+        count_flit(hdr, head_slot, 0);
       end
     end else begin
       mon_error($sformatf("flit %0d: payload sequence %0d, next new sequence %0d, replay window %0d", flits,
