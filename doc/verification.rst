@@ -814,6 +814,16 @@ match the credits owed.
      - 724
      - as ``link_credit_x4`` with the reset credits, 40,000 cycles and no urgency required
      - as above
+   * - ``hdr_credit_x16``
+     - 725
+     - x16, 4-cycle wire, reset registers. Stream, the three coherence classes (data half of the time) and AXI
+       both ways at 60% valid, far sinks, AXI ready and memory handshakes at 60%, 20,000 cycles. Every header
+       return and every link message passes the checks above, at least 4,000 headers judged each way of which
+       1,000 against a bound above zero, at least 20 flits with link messages each way, then every transfer
+       delivered on clean lanes
+     - headers judged, judged against a bound above zero and at the bound, largest bound, flits with link
+       messages per direction
+
 Deterministic latency
 ~~~~~~~~~~~~~~~~~~~~~
 

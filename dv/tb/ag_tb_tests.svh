@@ -474,8 +474,9 @@ class ag_tb_tests;
   `include "tests/ag_tb_test_wrr.svh"
   `include "tests/ag_tb_test_wrr_mixed.svh"
 
-  // credit link messages
+  // credit link messages and header returns
   `include "tests/ag_tb_test_link_credit.svh"
+  `include "tests/ag_tb_test_hdr_credit.svh"
 
   // directed coverage
   `include "tests/ag_tb_test_mailbox.svh"
@@ -663,10 +664,11 @@ class ag_tb_tests;
       "wrr_share":       test_wrr_share();
       "wrr_mixed":       test_wrr_mixed();
 
-      // credit link messages
+      // credit link messages and header returns
       "link_credit_x16": test_link_credit(WIDTH_X16, 0);
       "link_credit_x4":  test_link_credit(WIDTH_X4, 0);
       "link_credit_x4_reset": test_link_credit(WIDTH_X4, -1);
+      "hdr_credit_x16":  test_hdr_credit(WIDTH_X16);
 
       // credit mirror
       "regs_mirror":     test_regs_mirror();

@@ -107,8 +107,10 @@ TB_TESTS += marker_drain:751 marker_drain_wires:752 marker_drain_late:753
 # retrain on marker errors and on the replay limit, and the arbiter's shares at unequal weights
 TB_TESTS += marker_retrain:711 replay_limit:712 wrr_share:713
 
-# shares of one- and five-slot classes, and the counts of credit link messages under deterministic streams
+# shares of one- and five-slot classes, the counts of credit link messages under deterministic streams, and
+# the header returns with every port busy
 TB_TESTS += wrr_mixed:721 link_credit_x16:722 link_credit_x4:723 link_credit_x4_reset:724
+TB_TESTS += hdr_credit_x16:725
 
 # credit mirror registers
 TB_TESTS += regs_mirror:173
