@@ -1028,14 +1028,16 @@ code, ties to the lower code, at most 255) and both link message triggers are re
 cycle's counts and held low for one cycle after any decrease, except for an offer kept over a link take as
 described below, so a registered count is never above what is owed. A header take while the return is invalid
 carries nothing. The flit sender may decide on a payload flit for its header credit alone
-(``hdr_credit_chosen_i``) and take the credit a cycle later, so a valid offer stays valid until a header take,
-and an empty payload flit never goes out.
+(``hdr_credit_chosen_i``) and take the credit a cycle later. An offer valid in the cycle of the choice is
+still valid at the take, so an empty payload flit never goes out.
 
-A link message taken while the header return is offered and not taken in the same cycle leaves the offered
-amount owed and carries only the rest of that counter. The offer then stays valid and unchanged until a payload
-flit takes it, and the amount left out waits for that header take, which can be the header of the link
-message's own flit. A link message taken while no offer is held carries every owed count (each at most 255),
-less the amount of a header take in the same cycle. The link counts are formed from registers only.
+A spare-room link message, and any link message taken in the cycle a payload flit is chosen, leaves a valid
+offer that is not being taken owed and carries only the rest of that counter. ``ag_arb`` tells the two kinds
+apart on ``link_spare_i``. The offer is then held (``kept_q``), valid and unchanged, until a header takes it,
+so the amount left out goes out in the next payload flit, which can be the link message's own flit. An urgent
+message taken in any other cycle carries every owed count (each at most 255), the held offer included, and the
+offer lapses for a cycle. A link message taken while no offer is held carries every owed count, less the amount
+of a header take in the same cycle. The link counts are formed from registers only.
 
 While the stage of ``ag_arb`` holds a spare-room link message (``stage_spare_q``, on ``link_pending_i``), the
 header registers are not loaded. The message can still be dropped and its counts owed again, and a header
