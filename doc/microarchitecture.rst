@@ -1126,8 +1126,10 @@ reservation, cap and pool bounds, pool conservation, returns within what is outs
 a shared request take, no take during a load. In ``ag_credit_rx`` a nonzero header count within the owed count
 and of a code 0 to 11, one-hot freed head pulses and a freed data pulse only with the head pulse of its class, a
 link take only while a count is owed, no owed counter saturation, owed counts within the store size, an offer
-kept valid and unchanged over a link take (``OfferKeptOverLink``), a valid offer that is not being taken
-whenever ``link_multi_o`` is high (``SpareLeavesOffer``), while a spare-room message is staged an offer that
+kept valid and unchanged over a link take that keeps it (``OfferKeptOverLink``) and then until a header or an
+urgent take (``OfferKeptUntilTaken``), no offer after any other link take (``OfferLapsesOverLink``), a valid
+offer that is not being taken whenever ``link_multi_o`` is high (``SpareLeavesOffer``), a spare-room take that
+keeps the offer and carries a count (``SpareTakeKeeps``), while a spare-room message is staged an offer that
 stays unchanged unless it is taken (``NoOfferWhilePending``) and none after a take (``PendingTakeEmpties``), a
 header take after every choice, and known valid and take signals. In ``ag_wrr`` a one-hot grant only to an
 open requester, a grant whenever an open requester is there, and requesters only among the waiting
