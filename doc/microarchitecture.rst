@@ -1082,8 +1082,8 @@ therefore run one way in each cycle:
 * From the ``ag_proto`` queue heads and the arbiter's stage through ``pick_valid_o`` and ``pick_msg_o`` into
   the packer's images. Nothing the packer computes from the pick returns to ``ag_arb`` in the same cycle.
 * From the registers of ``ag_flit_send`` and the packer's message count through the payload choice
-  (``hdr_credit_chosen_i``) into the spare-room trigger register of ``ag_credit_rx``. The choice reaches no
-  link count, owed counter or stage register in the same cycle.
+  (``hdr_credit_chosen_i``) to the amount that a link message leaves out in ``ag_credit_rx``, which ends in
+  the owed counters and the arbiter's stage, and to the spare-room trigger register.
 
 The queue heads of ``ag_proto`` come from flops, and their pop depends on them within the cycle as in any
 valid and ready handshake. One path does return to ``ag_proto``: a flagged beat taken on the kept path in
