@@ -169,6 +169,10 @@ PNR_PICK_4 := 2500
 # assembled path is timed by make synth (kept_window).
 PNR_KEPT_1 := 2400
 PNR_KEPT_2 := 2700
+
+# The cold-start and link-up flags of ag_arb come straight from flops of ag_train and reach the pick outputs
+# within the cycle, so they arrive at the flop's clock-to-output and the wire rather than at the default share.
+PNR_FLOP_IN := 300
 PNR_CHAIN_ag_proto := tx_valid_o:$(PNR_PICK_1) tx_msg_o:$(PNR_PICK_1) tx_ready_i:$(PNR_PICK_4)
 PNR_CHAIN_ag_stream := $(PNR_CHAIN_ag_proto) det_slot_i:$(PNR_KEPT_2)
 PNR_CHAIN_ag_coh_class := queue_valid_o:$(PNR_PICK_1) queue_msg_o:$(PNR_PICK_1) queue_ready_i:$(PNR_PICK_4)
@@ -178,7 +182,8 @@ PNR_CHAIN_ag_axi_sub_o16 := aw_valid_o:$(PNR_PICK_1) aw_msg_o:$(PNR_PICK_1) w_va
 	w_msg_o:$(PNR_PICK_1) ar_valid_o:$(PNR_PICK_1) ar_msg_o:$(PNR_PICK_1) aw_ready_i:$(PNR_PICK_4) \
 	w_ready_i:$(PNR_PICK_4) ar_ready_i:$(PNR_PICK_4)
 PNR_CHAIN_ag_arb := tx_valid_i:$(PNR_PICK_1) tx_msg_i:$(PNR_PICK_1) pick_valid_o:$(PNR_PICK_2) \
-	pick_msg_o:$(PNR_PICK_2) pick_kept_o:$(PNR_PICK_2) pick_ready_i:$(PNR_PICK_3) tx_ready_o:$(PNR_PICK_4)
+	pick_msg_o:$(PNR_PICK_2) pick_kept_o:$(PNR_PICK_2) pick_ready_i:$(PNR_PICK_3) tx_ready_o:$(PNR_PICK_4) \
+	cold_start_i:$(PNR_FLOP_IN) link_up_i:$(PNR_FLOP_IN)
 PNR_CHAIN_ag_flit_pack := pick_valid_i:$(PNR_PICK_2) pick_msg_i:$(PNR_PICK_2) pick_kept_i:$(PNR_PICK_2) \
 	pick_ready_o:$(PNR_PICK_3) next_free_o:$(PNR_KEPT_1)
 

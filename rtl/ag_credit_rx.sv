@@ -34,11 +34,11 @@ module ag_credit_rx
     input  logic                         hdr_take_i,
 
     // LINK CREDIT MESSAGE
-    output logic                            link_multi_o,   // two or more counters owed
-    output logic                            link_urgent_o,  // a counter owes half its advertisement
+    output logic link_multi_o,  // two or more counters owed, an offer to keep
+    output logic link_urgent_o,  // a counter owes half its advertisement
     output logic [Codes-1:0][MsgCountW-1:0] link_count_o,
-    input  logic                            link_take_i,
-    input  logic                            link_spare_i,   // the take is for spare room
+    input logic link_take_i,
+    input logic link_spare_i,  // the take is for spare room
 
     // DROPPED LINK MESSAGE
     input logic link_pending_i,  // a staged spare-room message can still drop
@@ -82,9 +82,11 @@ module ag_credit_rx
   // spare-room message is staged its counts can still come back, so the header registers are not loaded from
   // the owed counts until it has been placed or dropped.
   owed_t     [ Codes-1:0] avail;
-  owed_t     [ Codes-1:0] offered;
+  owed_t     [ Codes-1:0] held;
   owed_t     [ Codes-1:0] owed_base;
   owed_t     [ Codes-1:0] owed_back;
+  credit_t   [ Codes-1:0] link_all;
+  credit_t   [ Codes-1:0] link_rest;
   credit_t   [ Codes-1:0] link_count;
   code_vec_t              freed;
   logic                   hdr_taken;
@@ -109,14 +111,17 @@ module ag_credit_rx
     end
   end
 
+  // Both link counts are formed from registers, and the choice and the kind of pick only select between them.
   always_comb begin
     for (int unsigned c = 0; c < Codes; c++) begin
       avail[c] = owed_q[c];
       if (hdr_taken && 32'(hdr_code_q) == c) begin
         avail[c] = owed_q[c] - owed_t'(hdr_count_q);
       end
-      offered[c] = (keep_link && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
-      link_count[c] = (avail[c] - offered[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - offered[c]);
+      held[c] = (hdr_hold && 32'(hdr_code_q) == c) ? owed_t'(hdr_count_q) : '0;
+      link_all[c] = (avail[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c]);
+      link_rest[c] = (avail[c] - held[c] > owed_t'(CountMax)) ? CountMax : credit_t'(avail[c] - held[c]);
+      link_count[c] = keep_link ? link_rest[c] : link_all[c];
 
       owed_base[c] = avail[c];
       if (link_take_i) begin
@@ -153,7 +158,7 @@ module ag_credit_rx
 
   // LINK MESSAGE TRIGGERS
   // A spare-room message is flagged only where a header return will be on offer and not taken in its cycle,
-  // so it always leaves an offer behind that holds until the staged message is placed or dropped.
+  // so it always leaves an offer behind.
   code_vec_t owed_any;
   code_vec_t owed_high;
 

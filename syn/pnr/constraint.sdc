@@ -44,6 +44,7 @@ foreach pattern [env_list PNR_PHY_PORTS] {
 # The stream valid and message leave ag_proto, pass ag_arb to ag_flit, and the ready returns the same way
 # within one cycle. A port of PNR_CHAIN_PORTS is given as PATTERN:TIME, the time in ps after the clock edge
 # at which the handshake crosses that boundary. An input arrives then, and an output must be there by then.
+# The same form gives an earlier arrival to an input that comes straight from a neighbour's flop.
 foreach entry [env_list PNR_CHAIN_PORTS] {
   lassign [split $entry :] pattern time
   foreach port [get_ports $pattern] {
