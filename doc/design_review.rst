@@ -500,7 +500,8 @@ the RTL. The specification's Lanes, Replay, Flit format, Returns and Arbitration
        flit had gone, so its counts were owed again. The case was x16 with every port active at 0.6, and it
        happened in most tests with traffic.
      - medium
-     - A link message leaves out a valid offer, which stays until a payload flit takes it, and no header return
-       is formed while a spare-room message is staged. A spare-room message is flagged only where an offer will
-       be valid and not taken in its cycle. This replaces the rule of L4.
+     - A spare-room link message, and one picked beside a chosen payload flit, leaves a valid offer out, and
+       that offer is held until a payload flit takes it. Any other urgent message carries every count and
+       withdraws the offer, as in L4. No header return is formed while a spare-room message is staged, and a
+       spare-room message is flagged only where an offer will be valid and not taken in its cycle.
      - ``hdr_credit_x16``, the wire monitor's header return check, the credit proof

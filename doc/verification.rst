@@ -730,9 +730,9 @@ The testbench counts the messages each die's ports deliver by credit code. Two r
 
 * Timing. The returns of the earlier payload flits and the header and link messages of the flit must cover
   every message delivered at least four flit times and 16 cycles before the flit's first word, which bounds
-  the pick of the link message to its launch. The flit's own header counts, because a header return on offer
-  when the link message is picked stays on offer until a payload flit takes it, and that can be the link
-  message's own flit.
+  the pick of the link message to its launch. The flit's own header counts, because a header return that a
+  link message leaves out stays on offer until a payload flit takes it, and that can be the link message's
+  own flit.
 * Pairs. A coherence message with data owes on its class code and on that code plus 3, and a class is read
   out in delivery order. The returns on the two codes up to a link message must fit one prefix of the class's
   messages, with the flit's own header and the headers of the two flits before as slack. This rule needs no
@@ -750,8 +750,8 @@ the die's earlier payload flits and in its link messages up to and including the
 this one. A link message made before the return can open the flit after next, so those link messages are
 taken off as well. The cutoff is the later of two cycles:
 
-* the first word of the previous new payload flit less 16 cycles. A header return stays on offer until a
-  payload flit takes it, so this flit's return was formed after the previous flit took its header, and the
+* the first word of the previous new payload flit less 16 cycles. A header return is formed only after the
+  previous one was taken, so this flit's return was formed after the previous flit took its header, and the
   16 cycles cover the steps from that take to the first word, as in the Timing rule.
 * the first word of the flit less four flit times and 16 cycles, the make-time allowance of the Timing rule.
   A waiting header return makes a payload flit ready at the next choice, and Returns gives no closer bound.

@@ -416,8 +416,8 @@ module ag_tb_mon
 
   // OWED CREDITS
   // The sending die owes one credit on a code for every message its ports deliver. A credit link message
-  // carries every counter in full, less only the header return on offer when it is picked. That return stays
-  // on offer until a payload flit takes it, at the latest the link message's own flit. The returns of the
+  // carries every counter in full, less at most the header return on offer when it is picked. A return it
+  // leaves out stays on offer until a payload flit takes it, at the latest the link message's own flit. The returns of the
   // earlier flits and the header and link messages of this one therefore cover every message delivered
   // before the link message was made.
   //
@@ -595,8 +595,8 @@ module ag_tb_mon
   endfunction
 
   // HEADER RETURNS
-  // A header returns the counter owed most, up to 255, as it stood when the return was formed. A return stays
-  // on offer until a payload flit takes it, so it was formed after the previous new payload flit took its
+  // A header returns the counter owed most, up to 255, as it stood when the return was formed. A return is
+  // formed only after the previous one was taken, so it was formed after the previous new payload flit took its
   // header, which is within the pipeline allowance before that flit's launch. A waiting return also makes a
   // payload flit ready at the next choice, so it was formed within the make time before this flit's launch.
   // Messages delivered by the later of the two cycles were owed then. Taking off the returns of the earlier

@@ -48,7 +48,7 @@ described in `doc/replay_model.rst` and the synthesis set-up in `doc/synthesis.r
   it drops.
 - Classes and credits: head and data credits, each kind with reserved credits per class, a shared pool with
   caps and the bubble rule, header credit returns on twelve credit codes, credit link messages that leave out
-  only the header return on offer, which is then held until a payload flit takes it, weighted round robin in
+  at most the header return on offer, which is then held until a payload flit takes it, weighted round robin in
   which a class waiting for room keeps its picks. The receive buffer keeps 256 message heads, with a linked
   list per class, apart from 256 data entries of 64 bytes, each store in its own register-file RAM with a free
   map, and the list links in a third.
