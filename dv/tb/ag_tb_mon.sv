@@ -597,8 +597,8 @@ module ag_tb_mon
   // HEADER RETURNS
   // A header returns the counter owed most, up to 255, as it stood when the return was formed. A return is
   // formed only after the previous one was taken, so this one was formed after the previous new payload flit
-  // took its header, which is within the pipeline allowance before that flit's launch. A waiting return also makes a
-  // payload flit ready at the next choice, so it was formed within the make time before this flit's launch.
+  // took its header, which is within the pipeline allowance before that flit's launch. A waiting return also
+  // makes a payload flit ready at the next choice, so it was formed within the make time before this flit's launch.
   // Messages delivered by the later of the two cycles were owed then. Taking off the returns of the earlier
   // headers, and of the link messages up to two flits on (one made ahead of the return can open the flit after
   // next), leaves a lower bound of each counter.
