@@ -759,6 +759,12 @@ gates of the neighbouring unit, so each side gets 40% of the period, as the whol
 fabric. Ports that face the PHY (``PNR_PHY_PORTS``) get 20%. Every input has a minimum delay of 5% (156 ps),
 every output a minimum of 0, inputs are driven by a ``BUFx4`` and outputs carry 2 fF.
 
+The cold-start and link-up flags of ``ag_arb`` (``cold_start_i``, ``link_up_i``) come straight from flops of
+``ag_train`` and reach ``pick_valid_o``, ``pick_msg_o`` and ``pick_kept_o`` within the cycle. Those outputs are
+due at ``PNR_PICK_2`` (1,250 ps), which is also the default arrival of an input, so the cut would leave those
+paths no time at all. The two flags therefore arrive at ``PNR_FLOP_IN`` (300 ps), a flop's clock-to-output and
+the wire, given through the same ``PNR_CHAIN_PORTS`` form as the pick handshake.
+
 Recovery and removal are timed in layout. A unit's ``rst_ni`` comes from the synchronizer flop in
 ``ag_top``, so it is an input with the same delays as any other, and the flow builds and repairs the reset
 tree with the checks in place. Only ``ag_rst_sync`` takes the external reset, and its ``rst_ni`` is the one
