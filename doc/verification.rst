@@ -430,12 +430,14 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
        the model sees every transfer once and in order
      - flits rewritten, CRC errors, naks and replays per die
    * - ``link_back``
-     - 804
+     - 804, 1804, 3804
      - both dies advertise two reserved head and data credits and no cap for the coherence request class.
        Requests run at full rate both ways, snoops and responses at 40% with half of them carrying data, for
        30,000 cycles: the advertisement reads back, at least 1,000 coherence messages each way, every transfer
        checked by the model, and after the drain each die's credit mirror shows the peer's full
-       advertisement, so the counts of dropped spare link messages came back
+       advertisement, so the counts of dropped spare link messages came back. An urgent link message in the
+       cycle a spare one is dropped (``LinkBackWithTake``) is rare, because a spare-room message is picked
+       only while no counter is urgent and is dropped within a few cycles, so the test runs on three seeds
      - link-up cycles, messages
    * - ``flit_restart``
      - 805

@@ -119,7 +119,7 @@ TB_TESTS += regs_mirror:173
 TB_TESTS += reset_a:6101 reset_b:6209
 
 # directed tests for cover points
-TB_TESTS += mailbox_training:801 bubble_stop:802 bad_form:803 link_back:804 flit_restart:805
+TB_TESTS += mailbox_training:801 bubble_stop:802 bad_form:803 link_back:804 link_back:1804 link_back:3804 flit_restart:805
 
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
