@@ -437,7 +437,7 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
        checked by the model, and after the drain each die's credit mirror shows the peer's full
        advertisement, so the counts of dropped spare link messages came back. An urgent link message in the
        cycle a spare one is dropped (``LinkBackWithTake``) is rare, because a spare-room message is picked
-       only while no counter is urgent and is dropped within a few cycles, so the test runs on three seeds
+       only while no urgent message is due and is dropped within a few cycles, so the test runs on three seeds
      - link-up cycles, messages
    * - ``flit_restart``
      - 805
