@@ -480,6 +480,51 @@ of ``ag_train``, passes the kept pick of ``ag_arb`` into ``ag_flit_pack`` at 966
 ``u_regs.det_n_q``, 12 levels), no combinational pick loop, +2,193.8 ps through ``pick_ready`` (21 levels,
 from ``u_regs.det_mode_q``) and +1,079.3 ps for ``m_axis_tvalid_o``.
 
+Commit 094b978
+--------------
+
+The run on commit ``094b978`` holds the RTL changes of this release: the header offer of ``ag_credit_rx``,
+which is kept over spare-room link messages and those beside a chosen flit and is not reloaded while a
+spare-room message is staged, the spare-room flag from ``ag_arb``, and the receive path's handling of a flit
+caught by a cold start in ``ag_flit_recv``. It took 12 min 7 s in Yosys (1.31 GB peak) and 24 s in OpenROAD
+timing (2.04 GB) on two cores, beside a layout run and the test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``094b978``
+     - Make target
+   * - Cells after mapping (macros included)
+     - 483,541
+     - ``make synth``
+   * - Flops
+     - 71,952
+     - ``make synth``
+   * - Cell and macro area (um\ :sup:`2`)
+     - 75,392
+     - ``make synth``
+   * - Worst setup slack at WC (ps)
+     - +613.2, from ``s_axi_rready_i`` into the read tracker of ``ag_axi_sub`` (25 levels)
+     - ``make synth``
+   * - Worst setup slack at WC between registers and macros (ps)
+     - +938.0, from the cold-start flag of ``ag_train`` into the owed counts of ``ag_credit_rx`` (31 levels)
+     - ``make synth``
+   * - Worst hold slack at BC (ps)
+     - +18.0
+     - ``make synth``
+
+``ag_credit_rx`` is 7,536 cells. An earlier run of this release, on commit ``cfbaebf``, formed one set of link
+counts after the kept-offer flag and gave 6,863 cells and +858.4 ps into the owed counts. Forming both sets
+from registers and letting the flag select costs 673 cells and gains 79.6 ps there, and 147.1 ps on
+``bc3e4df``.
+``ag_flit_recv`` is 7,476 cells with its CRC tree (3,227 of its own). ``kept_window`` leaves ``ag_flit_pack``
+at 1,665.8 ps and ``ag_flit`` at 1,766.2 ps and reaches the stream ready with 1,172.9 ps of slack (33 levels).
+The other named paths are +2,847.6 ps (lane drain), +1,351.3 ps (``pwdata_i[0]`` to ``u_regs.det_n_q``, 12
+levels), no combinational pick loop, +2,208.4 ps through ``pick_ready`` (21 levels, from
+``u_regs.det_mode_q``) and +1,079.3 ps for ``m_axis_tvalid_o``.
+
 Netlist tests
 -------------
 
