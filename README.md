@@ -156,10 +156,10 @@ delayed lane, with the other lanes' skew on top.
 | Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.0% of lines (1,174 of 1,186) and 98.2% of branches (1,374 of 1,399). Every module at 93.3% or more of both (per module in the verification document), commit 887245d | `make coverage` |
 | Cover points (`AG_COVER`) hit | all 114 | 113 of 114 (same run). `KeptFallback` is in the known issues. Five points of an earlier list were found unreachable and became assertions, with the reason for each in the verification document | `make coverage` |
 | Top-level test run time with the coverage counters | none set | 1.65 to 1.76 times the processor time of the build without counters (three tests side by side) | `make test-top` |
-| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +613.2 ps, no failing endpoint (from `s_axi_rready_i` into the read tracker of `ag_axi_sub`, 25 levels, commit bc3e4df) | `make synth` |
+| Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +613.2 ps, no failing endpoint (from `s_axi_rready_i` into the read tracker of `ag_axi_sub`, 25 levels, commit 094b978) | `make synth` |
 | Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +18.0 ps (same run) | `make synth` |
-| Cells and area after synthesis | none set | 483,757 cells with 30 RAM macros, 71,951 flops, 75,422 um² (same run, per unit below and in `doc/synthesis.rst`) | `make synth` |
-| `make synth` run time | none set | 48 min 32 s (Yosys 43 min, 1.30 GB peak) on two cores beside two layout runs and the test suite (same run) | `make synth` |
+| Cells and area after synthesis | none set | 483,541 cells with 30 RAM macros, 71,952 flops, 75,392 um² (same run, per unit below and in `doc/synthesis.rst`) | `make synth` |
+| `make synth` run time | none set | 12 min 38 s (Yosys 12 min 7 s, 1.31 GB peak) on two cores beside a layout run and the test suite (same run) | `make synth` |
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (run 2,350 s and 2.3 GB, build 353 s and 6.1 GB, netlist of commit 10a4bb8) | `make netlist-x` |
 | One top-level test with die A from the netlist and die B from RTL, stream and coherence traffic both ways | passes with the reference model's checks | not run: the build on commit 10a4bb8's netlist had verilated 21 of its 27 blocks (the largest at 1.7 GB, 3.0 GB for the build) and compiled one after 67 minutes on two jobs of a loaded machine | `make netlist-sim` |
 | `make ci` on 8 cores | aim half an hour | 26 min 27 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 887245d with an empty HOME, on all eight processors beside a layout run on two threads: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
@@ -169,21 +169,21 @@ delayed lane, with the other lanes' skew on top.
 
 ### Synthesis
 
-`make synth` on commit bc3e4df maps the whole design to ASAP7 RVT cells and times it before placement at
+`make synth` on commit 094b978 maps the whole design to ASAP7 RVT cells and times it before placement at
 3,125 ps (setup at WC, hold at BC). That commit holds every RTL change of this release. Each row is one unit
 of `ag_top` with its submodules.
 
 | Unit | Cells | Area (um²) | Flops | Macros |
 | --- | --- | --- | --- | --- |
 | `ag_proto` | 175,349 | 24,779 | 32,500 | 0 |
-| `ag_flit` | 119,572 | 19,626 | 17,354 | 8 |
-| `ag_lane` | 118,965 | 15,573 | 13,294 | 0 |
-| `ag_arb` | 40,165 | 11,338 | 4,325 | 22 |
+| `ag_flit` | 119,550 | 19,618 | 17,354 | 8 |
+| `ag_lane` | 118,618 | 15,541 | 13,294 | 0 |
+| `ag_arb` | 40,466 | 11,366 | 4,326 | 22 |
 | `ag_regs` | 13,459 | 1,881 | 2,080 | 0 |
-| `ag_train` | 11,636 | 1,604 | 1,793 | 0 |
+| `ag_train` | 11,488 | 1,585 | 1,793 | 0 |
 | `ag_time` | 4,472 | 605 | 593 | 0 |
 | `ag_det_bound`, `ag_rst_sync` and glue | 139 | 17 | 12 | 0 |
-| Whole design | 483,757 | 75,422 | 71,951 | 30 |
+| Whole design | 483,541 | 75,392 | 71,952 | 30 |
 
 These paths cross a unit boundary without a register. Each figure is the worst path of the named nets at WC.
 
@@ -192,11 +192,11 @@ These paths cross a unit boundary without a register. Each figure is the worst p
 | Training mode decoded by the lane receive drain | `u_train.lane_mode_o` to `u_lane.quiet_q` | +2,847.6 | 4 |
 | APB write data compared with the trained minimum | `pwdata_i[0]` to `u_regs.det_n_q` | +1,351.3 | 12 |
 | Pick handshake from `ag_proto` through `ag_arb` and `ag_flit` back to `ag_proto` | no combinational path | | |
-| Pick handshake, worst path through `pick_ready` | `u_regs.det_mode_q` to `u_proto.u_stream.s_axis_tready_o` | +2,193.8 | 21 |
-| Kept-slot window from the packer through `ag_flit` into the stream ready (`kept_window`) | `u_train.cold_start_o` to `u_proto.u_stream.s_axis_tready_o`, leaving `ag_flit_pack` at 1,755.1 ps and `ag_flit` at 1,855.5 ps | +1,083.7 | 34 |
+| Pick handshake, worst path through `pick_ready` | `u_regs.det_mode_q` to `u_proto.u_stream.s_axis_tready_o` | +2,208.4 | 21 |
+| Kept-slot window from the packer through `ag_flit` into the stream ready (`kept_window`) | `u_train.cold_start_o` to `u_proto.u_stream.s_axis_tready_o`, leaving `ag_flit_pack` at 1,665.8 ps and `ag_flit` at 1,766.2 ps | +1,172.9 | 33 |
 | `m_axis_tvalid_o` through the due-time compare | `u_proto.u_stream.u_release.u_fifo.rd_ptr_q` to `m_axis_tvalid_o` | +1,079.3 | 18 |
 
-The runs on commits bfca000 and 10a4bb8 are in `doc/synthesis.rst`.
+The runs on commits bfca000, 10a4bb8 and bc3e4df are in `doc/synthesis.rst`.
 
 ### Layout
 
@@ -284,7 +284,7 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | `DET_N` of 24 needs a well-matched link at x16 | The trained minimum is D + r + 17 at x16. On a one-cycle wire it is 24 when the latest lane has at most 64 UI of skew (`det_min_low_x16`), but 25 with 96 UI, and `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI. The stage budget in the microarchitecture document lists what could still be merged. | No. A refused `DET_N` keeps its old value. |
 | Deterministic mode is refused on long wires at x8 and x4 | With D + r + 21 at x8 and D + r + 29 at x4, `DET_N` of at most 64 is possible up to about a 36-cycle wire at x8 and 28 at x4 (up to the 40-cycle wire at x16). Above that every write of `DET_N` is refused, as the specification requires. | No. |
 | One cover point is never hit | `make coverage` lists `ag_flit_pack.KeptFallback` in `COV_KNOWN_MISS` (`dv/coverage/coverage.mk`), so it prints KNOWN-MISS and does not fail the target, and fails it once hit. A flagged stream beat is accepted only for a flit with a free kept slot and is picked before that flit is chosen, so it can meet a flit without kept slots only when the link drops between its acceptance and its pick, deterministic mode is switched off before the link comes back, no flit is left to resend, and the open flit is chosen in the cycle the beat is picked. No test arranges this, and it was not shown to be unreachable. Five former cover points are now assertions, argued in the verification document. | No. A coverage gap, not a fault seen. |
-| The stream's acceptance window still depends on the kept pick of the same cycle | The window that `ag_stream` registers as its acceptance for the next cycle (`det_slot_o` of `ag_flit`) counts the flagged beat placed in the same cycle, so one path runs from the stream queue head through the kept pick of `ag_arb`, the packer's free kept slots and `ag_flit`'s compare back into `ag_stream`. Computing the window a cycle ahead would open it a cycle earlier and lengthen the deterministic path by a cycle. The layout cuts now budget the loop to the period (`PNR_KEPT_1` and `PNR_KEPT_2`, layout section of the synthesis notes). Measured: `make synth` of commit bc3e4df gives the whole path +1,083.7 ps at WC before placement (34 levels), leaving the packer at 1,755.1 ps and `ag_flit` at 1,855.5 ps. After global routing `ag_flit_pack` meets `next_free_o` at 2,400 ps with +98.5 ps from `pick_kept_i` and +0.3 ps worst (from `keep_i`). `ag_stream` had +239.2 ps from `det_slot_i` after placement and stopped in clock tree synthesis, and `ag_arb` was still in global placement (next row), so no cut of the loop has finished layout and `ag_flit`'s compare is timed by `make synth` only. | Not before placement. A setup failure after layout could accept a beat that finds no kept slot. |
+| The stream's acceptance window still depends on the kept pick of the same cycle | The window that `ag_stream` registers as its acceptance for the next cycle (`det_slot_o` of `ag_flit`) counts the flagged beat placed in the same cycle, so one path runs from the stream queue head through the kept pick of `ag_arb`, the packer's free kept slots and `ag_flit`'s compare back into `ag_stream`. Computing the window a cycle ahead would open it a cycle earlier and lengthen the deterministic path by a cycle. The layout cuts now budget the loop to the period (`PNR_KEPT_1` and `PNR_KEPT_2`, layout section of the synthesis notes). Measured: `make synth` of commit 094b978 gives the whole path +1,172.9 ps at WC before placement (33 levels), leaving the packer at 1,665.8 ps and `ag_flit` at 1,766.2 ps. After global routing `ag_flit_pack` meets `next_free_o` at 2,400 ps with +98.5 ps from `pick_kept_i` and +0.3 ps worst (from `keep_i`). `ag_stream` had +239.2 ps from `det_slot_i` after placement and stopped in clock tree synthesis, and `ag_arb` was still in global placement (next row), so no cut of the loop has finished layout and `ag_flit`'s compare is timed by `make synth` only. | Not before placement. A setup failure after layout could accept a beat that finds no kept slot. |
 | Layout has finished on four small cuts only | `make pnr` finished `ag_det_bound`, `ag_sideband` and `ag_time` (RTL 10a4bb8) and `ag_wrr` (RTL bc3e4df, +113.1 ps at WC, +46.5 ps hold at BC) with every net routed, no DRC violation and no negative slack. This release's `ag_flit_pack` run reached global routing with +0.3 ps at WC and +48.1 ps hold at BC and was stopped in the first detailed routing pass at 19.6 GB, so that the test suite had memory. `ag_stream` stopped in clock tree synthesis: its hold repair reached the flow's buffer limit with 5,112 endpoints in violation and setup was −431.1 ps at `tx_msg_o`, because the port delays are taken from the ideal clock edge while the tree is propagated (found on this cut, which is larger than any that finished; the constraint method was not changed). `ag_arb` was started again late in the release and was still in global placement when the release closed. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing in the last release, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. The 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still +864.3 ps at WC after global routing. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut. | Unknown until laid out. |
 | `ag_regs` has not finished layout since its deterministic settings were registered | With `det_next_o` leaving from flops (integration commit 0974543), this release's run has +678.3 ps of setup slack at WC and +25.9 ps of hold slack at BC after global routing, and was stopped in detailed routing before it finished. The worst path is now `paddr_i[6]` to a counter flop (18 levels). The last release's run missed setup by 19.9 ps after global routing on the path from `pstrb_i[0]` to `det_next_o[10]`. | Unknown until routed. |
 | The survivor of a peer reset could take the reset peer's first acks as its own (fixed) | It can happen. A die cold-starts on entering link-up when it already holds the peer's credit and link-up messages. When the reset die enters link-up later than the survivor by more than the survivor's link-up burst and the sideband delay (a ping lost to a bit error alone delays it by 256 cycles), or when one of its own link-up messages is lost and resent 256 cycles later, its first flits with the up flag, which ack sequence 0, reach the survivor before the survivor's cold start. The survivor took header acks with its own up flag clear, so with its unacked flits spanning the wrap through 0 the drop counts of its cold start came out too low. `ag_flit` now takes such headers only while the receive lanes still take the flits of the lost link, as the specification's Replay section now says. A debug copy that printed every header the gate holds back showed such headers in `reset_b:6209` (14 headers acking sequence 0 on the survivor before its cold start, with its unacked flits across the wrap), `reset_a:6101`, `reset_b:62`, `time_die_reset:415`, `sideband_loss:81` and `linkup_loss:91`, and all of them pass with the gate. `reset_b:6209` also passes without the gate, with the same drop counts, so the held-back acks changed nothing there and no test shows the failure or checks the gate directly. | No. Counters only. |
