@@ -115,7 +115,8 @@ delayed lane, with the other lanes' skew on top.
 | Coherence classes beside a stalled stream | at least half the rate before the stall | x16: 0.188 to 0.210 or more per class; x4: 0.047 to 0.055 or more | `make test-top` (stream_stall, stream_stall_x4) |
 | Share of the one-slot coherence classes at full rate at x16, weights 7, 3, 0 and then 1, 15, 4 (request, snoop, response) | weight over the sum of weights with 0 counting as 1, within two rounds' picks of the class over 8,000 cycles, a wait of at most two rounds of the others' picks | 0.6365, 0.2726, 0.0909 against 0.6364, 0.2727, 0.0909, then 0.0500, 0.7500, 0.2000 exactly. Longest wait of the weight-1 class 10 and 19 messages of the others (bounds 26 and 44) | `make test-top` (wrr_share) |
 | Picks per class at x16 with W (256-beat bursts), R, stream and the three one-slot coherence classes all waiting, weights 3, 6, 0, 12, 0, 11, 4, 13, 0 and then 1, 9, 0, 2, 0, 5, 3, 0, 7 (AW, W, AR, R, B, stream, request, snoop, response) | weight over the sum of the waiting classes' weights, within two rounds' picks of the class over 8,000 cycles | W, R, stream, request, snoop, response 921, 1,843, 1,692, 615, 1,993, 154 of 7,218 picks against 921, 1,843, 1,689, 614, 1,996, 154, then 2,400, 534, 1,332, 801, 267, 1,864 of 7,198 against 2,399, 533, 1,333, 800, 267, 1,866. About 0.90 picks per cycle, because a flit tail goes out empty while the classes that fit have used their picks | `make test-top` (wrr_mixed) |
-| Credit link messages against the counts owed for the messages the far ports delivered, deterministic streams both ways and coherence traffic at x16 and x4, shared caps 0 so that link messages turn urgent, and at x4 with the reset credits | every link message carries every owed count, less only the return of the header of the flit chosen beside it | no short link message in 1,303 and 1,145 (x16, 509 and 591 urgent), 414 and 385 (x4, 308 and 315 urgent) and 169 and 180 (x4, reset credits) link messages | `make test-top` (link_credit_x16, link_credit_x4, link_credit_x4_reset) |
+| Credit link messages against the counts owed for the messages the far ports delivered, deterministic streams both ways and coherence traffic at x16 and x4, shared caps 0 so that link messages turn urgent, and at x4 with the reset credits | every link message carries every owed count, less at most the header return on offer, which goes out no later than the link message's own flit | no short link message in 1,102 and 1,118 (x16, 550 and 593 urgent), 398 and 403 (x4, 273 and 311 urgent) and 194 and 204 (x4, reset credits) link messages | `make test-top` (link_credit_x16, link_credit_x4, link_credit_x4_reset) |
+| Header credit returns against the counts owed for the messages the far ports delivered, every port busy at 60% both ways at x16 | every new payload flit's header returns the counter owed most, at least the largest count the deliveries show owed | 4,993 headers judged each way, 4,749 and 4,781 against a bound above zero, 378 and 405 of them at the bound, none below | `make test-top` (hdr_credit_x16) |
 | Nak words with a consistent wrong sequence on some lanes (lane 0, the lower half, or all but one), x16, x8, x4 | replay from the lost flit, by round trip + 8 when more than half of the lanes are right and `NAK_TIMER` later otherwise, nothing lost | replay from the lost flit every time. Worst resend after the nak decision with lane 0 wrong, half wrong and one lane right: 29, 37, 37 cycles at x16 (round trip 30), 64, 88, 80 at x8 (113), 37, 53, 53 at x4 (54) | `make test-top` (nak_lanes_x16, nak_lanes_x8, nak_lanes_x4) |
 | Marker error counts after `AM_INTERVAL` is lowered from 4096 to 128 while both dies are disabled, wires of 2 to 40 cycles | zero | zero on every lane of both dies | `make test-top` (marker_drain, marker_drain_wires, marker_drain_late) |
 | Warm link-ups after register retrains under traffic at 0.8 and after a lane dies during a resend, wires of 12 and 17 cycles | every flit with the up flag names the restart sequence, no nak without a lost flit | 14 warm link-ups per direction at x16 and at x8, each with a restart and checked by the wire monitor, no nak after the register retrains, every nak of die B after a corrupted flit | `make test-top` (linkup_restart_x16, linkup_restart_x8) |
@@ -153,8 +154,8 @@ delayed lane, with the other lanes' skew on top.
 | AXI tracker proof, depth 4, 2-bit IDs, bursts of 1 to 4 beats: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | unbounded (k-induction) | proved in 8 s (depth 3) | `make formal` (axi_track) |
 | Stream release proof, the product's FIFO depth of 4: a flagged beat never shown before its due cycle, shown in it, shown at once when late, and a read that reaches an empty FIFO presented in its arrival cycle | unbounded (PDR) | proved in 125 s | `make formal` (time_release) |
 | Top-level testbench build on 8 cores | at most 4 minutes | not met with the coverage counters: 6 min 37 s on six cores inside `make ci` (137 s before the counters) | `make ci` (tb-build) |
-| Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.0% of lines (1,174 of 1,186) and 98.2% of branches (1,374 of 1,399). Every module at 93.3% or more of both (per module in the verification document), commit 887245d | `make coverage` |
-| Cover points (`AG_COVER`) hit | all 114 | 113 of 114 (same run). `KeptFallback` is in the known issues. Five points of an earlier list were found unreachable and became assertions, with the reason for each in the verification document | `make coverage` |
+| Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.0% of lines (1,177 of 1,189) and 98.3% of branches (1,382 of 1,406). Every module at 93.3% or more of both (per module in the verification document), commit 7de948a | `make coverage` |
+| Cover points (`AG_COVER`) hit | all 119 | 118 of 119 (same run). `KeptFallback` is in the known issues. Five points of an earlier list were found unreachable and became assertions, with the reason for each in the verification document | `make coverage` |
 | Top-level test run time with the coverage counters | none set | 1.65 to 1.76 times the processor time of the build without counters (three tests side by side) | `make test-top` |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +613.2 ps, no failing endpoint (from `s_axi_rready_i` into the read tracker of `ag_axi_sub`, 25 levels, commit 094b978) | `make synth` |
 | Worst hold slack at the fast corner (BC), before placement | 0 ps or more | +18.0 ps (same run) | `make synth` |
@@ -162,10 +163,10 @@ delayed lane, with the other lanes' skew on top.
 | `make synth` run time | none set | 12 min 38 s (Yosys 12 min 7 s, 1.31 GB peak) on two cores beside a layout run and the test suite (same run) | `make synth` |
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (run 2,350 s and 2.3 GB, build 353 s and 6.1 GB, netlist of commit 10a4bb8) | `make netlist-x` |
 | One top-level test with die A from the netlist and die B from RTL, stream and coherence traffic both ways | passes with the reference model's checks | not run: the build on commit 10a4bb8's netlist had verilated 21 of its 27 blocks (the largest at 1.7 GB, 3.0 GB for the build) and compiled one after 67 minutes on two jobs of a loaded machine | `make netlist-sim` |
-| `make ci` on 8 cores | aim half an hour | 26 min 27 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 887245d with an empty HOME, on all eight processors beside a layout run on two threads: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
+| `make ci` on 8 cores | aim half an hour | 15 min 42 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 7de948a with an empty HOME, on all eight processors at the lowest priority beside a layout run on six threads and `make synth`: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
 | `make ci` on 2 cores | under 90 minutes | 62 min 59 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 10a4bb8 with an empty HOME, held to two processors (`taskset -c 6,7`) while the other six ran other builds: every check passed, with `replay_axi` a known failure and nine cover points known misses, 0.67 GB peak | `make ci` |
 
-`make test-top` runs 139 tests and `make test-unit` 60. In `bash .ci/run` on a fresh clone of commit 887245d every unit test and every top-level test passed but `det_widen_x4`, a known failure, every proof was proved, `make coverage` passed with the figures above and `make mutants-ci` gave 29 killed, 3 proved and 2 waived. The commits after it change only the README and the documents.
+`make test-top` runs 142 tests and `make test-unit` 61. In `bash .ci/run` on a fresh clone of commit 7de948a every unit test and every top-level test passed but `det_widen_x4`, a known failure, every proof was proved, `make coverage` passed with the figures above and `make mutants-ci` gave 29 killed, 3 proved and 2 waived. The commits after it change only the README, the documents and `.ci/times.tsv`.
 
 ### Synthesis
 
