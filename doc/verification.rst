@@ -1726,8 +1726,8 @@ listed miss that is met again fails it, so that the list only shrinks.
 Figures
 ~~~~~~~
 
-These are the figures of ``make coverage`` on the 139 top-level and 60 unit runs of ``bash .ci/run`` at
-commit 887245d. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
+These are the figures of ``make coverage`` on the 142 top-level and 61 unit runs of ``bash .ci/run`` at
+commit 7de948a. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
 because they hold only instances, plain assignments and functions of constants, and the only counters of the
 two CRC modules are in the excluded functions.
 
@@ -1768,8 +1768,8 @@ two CRC modules are in the excluded functions.
      - none
      - 0
    * - ``ag_credit_rx``
-     - 100.0% (26 of 26)
-     - 96.9% (31 of 32)
+     - 100.0% (28 of 28)
+     - 97.3% (36 of 37)
      - 4
    * - ``ag_credit_tx``
      - 100.0% (21 of 21)
@@ -1792,8 +1792,8 @@ two CRC modules are in the excluded functions.
      - 100.0% (49 of 49)
      - 0
    * - ``ag_flit_recv``
-     - 100.0% (81 of 81)
-     - 100.0% (95 of 95)
+     - 100.0% (82 of 82)
+     - 100.0% (97 of 97)
      - 0
    * - ``ag_flit_send``
      - 96.5% (83 of 86)
@@ -1905,7 +1905,7 @@ two CRC modules are in the excluded functions.
      - 0
    * - ``ag_train_rtt``
      - 100.0% (22 of 22)
-     - 93.8% (30 of 32)
+     - 96.9% (31 of 32)
      - 0
    * - ``ag_train_sb``
      - 93.8% (15 of 16)
@@ -1916,8 +1916,8 @@ two CRC modules are in the excluded functions.
      - 100.0% (13 of 13)
      - 7
    * - whole design
-     - 99.0% (1174 of 1186)
-     - 98.2% (1374 of 1399)
+     - 99.0% (1177 of 1189)
+     - 98.3% (1382 of 1406)
      - 115
 
 
