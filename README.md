@@ -280,7 +280,6 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | Item | Reason | Data or hang |
 | --- | --- | --- |
 | The wire monitor lets the first two new flits after a warm link-up exceed the cap | The packer keeps both its images across a warm retrain and sends them as the first two new flits after the link-up, so the monitor lets those two carry up to the largest cap of the sessions they may have been packed in. Its old rule ended the allowance at the first new flit within the cap and failed `replay_axi` at 50 bit errors per million (seeds 145, 156 and 162) after CRC retrains from x16 to x8 and back, because the closed image can be within the cap when its slots are full while the open image behind it holds up to 8 messages. The old stimulus, rerun on the current PHY model, failed the old rule on seeds 153 and 154 of 143 to 162 (die B sent a closed image of 4 messages and then an open one of 7 packed at x8) and passes with the new one. A probe in a copy of `ag_flit_pack` saw no message placed into an image already at the cap of the current width in those runs. A flit packed over the new cap would go unseen if it were one of those two flits, and no test in `TB_TESTS` takes the link from x8 back to x16 under this traffic. | No. The pacing rule, which the monitor checks, keeps the receiver at one message per cycle. A test gap. |
-| `counts_crc` missed one CRC count on one tree of this release | On the tree with the register retrain's leave handshake but before the other changes of this release were merged, die A counted 122 CRC errors after the reset of die B where the PHY model corrupted 123 flits sent whole towards it (seed 702). On the merged tree the same seed passes with every count exact (365 and 355 corrupted flits), so it is back in the test list without a known-failure entry. The handshake changes when the two register retrains of the test start, so the later random draws differ, and whether the miss was in the handshake or an older edge of the count was not found. | No. One CRC error was not counted. |
 | `det_widen_x4` never reaches its case, so it is in `TB_KNOWN_FAIL` | The test widens from x4 to x16 sixteen times under full flagged and one-slot traffic from die B and fails because die B's stream window was never seen shut by the pacing of a flit from x4 while its acceptance was open, so it does not show the fix of D2 at x4. `det_widen_x8` reaches the case (48 cycles in 16 widenings) with every beat exact. Why the x4 run misses it (die B's replay after the widening may end before it is synced) was not worked out. | No. A test gap. |
 | `DET_N` of 24 needs a well-matched link at x16 | The trained minimum is D + r + 17 at x16. On a one-cycle wire it is 24 when the latest lane has at most 64 UI of skew (`det_min_low_x16`), but 25 with 96 UI, and `det_min_x16` measures 26 on a 2-cycle wire with up to 96 UI. The stage budget in the microarchitecture document lists what could still be merged. | No. A refused `DET_N` keeps its old value. |
 | Deterministic mode is refused on long wires at x8 and x4 | With D + r + 21 at x8 and D + r + 29 at x4, `DET_N` of at most 64 is possible up to about a 36-cycle wire at x8 and 28 at x4 (up to the 40-cycle wire at x16). Above that every write of `DET_N` is refused, as the specification requires. | No. |
@@ -290,6 +289,11 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | `ag_regs` has not finished layout since its deterministic settings were registered | With `det_next_o` leaving from flops (integration commit 0974543), this release's run has +678.3 ps of setup slack at WC and +25.9 ps of hold slack at BC after global routing, and was stopped in detailed routing before it finished. The worst path is now `paddr_i[6]` to a counter flop (18 levels). The last release's run missed setup by 19.9 ps after global routing on the path from `pstrb_i[0]` to `det_next_o[10]`. | Unknown until routed. |
 | The survivor of a peer reset could take the reset peer's first acks as its own (fixed) | It can happen. A die cold-starts on entering link-up when it already holds the peer's credit and link-up messages. When the reset die enters link-up later than the survivor by more than the survivor's link-up burst and the sideband delay (a ping lost to a bit error alone delays it by 256 cycles), or when one of its own link-up messages is lost and resent 256 cycles later, its first flits with the up flag, which ack sequence 0, reach the survivor before the survivor's cold start. The survivor took header acks with its own up flag clear, so with its unacked flits spanning the wrap through 0 the drop counts of its cold start came out too low. `ag_flit` now takes such headers only while the receive lanes still take the flits of the lost link, as the specification's Replay section now says. A debug copy that printed every header the gate holds back showed such headers in `reset_b:6209` (14 headers acking sequence 0 on the survivor before its cold start, with its unacked flits across the wrap), `reset_a:6101`, `reset_b:62`, `time_die_reset:415`, `sideband_loss:81` and `linkup_loss:91`, and all of them pass with the gate. `reset_b:6209` also passes without the gate, with the same drop counts, so the held-back acks changed nothing there and no test shows the failure or checks the gate directly. | No. Counters only. |
 | A flit tail can go out empty under the round robin | A class that has used its picks is not served while another class with a message and its credits still has picks, even when only the first fits the room left, so the rest of the flit goes out empty and the round continues in the next flit. This is the Arbitration rule that gives shares in proportion to the weights. `wrr_mixed` moves about 0.90 messages per cycle at x16 where the classes alone would fill every slot. A credit link message waits for a flit in which no class with a message and its credits fits, so it is also kept out of such a tail. | No. A rate cost for classes of mixed message lengths. |
+| The header return check runs at x16 only | `hdr_credit_x16` judges every new payload flit's header against a lower bound of what its die owes, from the messages the far ports delivered. At x4 the same check never fired on the design before the header offer was kept (seeds 726 and 1 to 6, up to 200,000 cycles, other traffic mixes), so no x4 test was added. The check is switched on only on clean lanes with a short wire, where the sender may choose a payload flit at every choice. | No. A wrong header return delays credits, nothing is lost. |
+| An urgent link message in the cycle a spare-room one is dropped is rare | `LinkBackWithTake` of `ag_credit_rx` is hit about once per `link_back` run (none at seed 804), because a spare-room message is picked only while no urgent message is due and is dropped within a few cycles. `link_back` runs on seeds 804, 1804 and 3804 to hit it, so a change of timing can turn it into a miss. | No. |
+| An urgent link message beside a chosen flit can carry nothing | When a link message is urgent in the cycle a payload flit is chosen and the header return on offer holds every count owed, the message leaves that return out and carries zeros, and the flit's header returns it. This is the Returns rule, kept from earlier releases. | No. One message place is lost. |
+| The receive path's cold-start cases are tested without truncation or a lane cut | The unit bench's `cold_start` test puts a cold start at every cycle around a good, malformed or corrupted flit, but not next to a flit cut short by the next start of flit or by the lanes stopping. These were worked through by reading only. | Unknown. A miss would be one CRC count. |
+| `make tb-lint` fails in slang | slang reports 19 identifiers used before their declaration in the testbench, 6 in `dv/tb/ag_tb_mon.sv` and 13 in `dv/tb/ag_tb_phy.sv`, which Verilator accepts. The target is not part of `make ci`. | No. |
 | Nak words with wrong lanes are tested in one direction only | `nak_lanes_*` flips bits only in die B's nak words towards die A. The receive lanes of both dies are the same RTL, and the lane testbench checks the vote on its own. The flit-mode bit of markers, now read by the same majority, is checked by the lane testbench (`vote`) and not by a top-level test. | No. A test gap. |
 | The wire monitor judges warm link-ups only | The monitor's rule that every flit with the up flag names the restart sequence runs at warm link-ups. After a cold link-up the first flit with the up flag must name 0, and only the replay testbench (`linkup_restart`) checks that. | No. A test gap. |
 | The Cold link-up sentence of the AXI4 ports may be one cycle off | Reading `ag_axi_sub` while the specification was corrected suggested that `arready` rises only in the cycle after the last SLVERR beat first appears, where the specification says a new request may be accepted in the cycle that response is taken. This was found by reading and not simulated. | No. |
