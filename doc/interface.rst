@@ -450,12 +450,12 @@ takes room from a waiting data message only at urgency. An urgent message is nev
 next flit when its own flit closes first.
 
 When a header return and a link credit message meet, the header takes its amount first. A spare-room message,
-and any link message picked in the cycle a payload flit is chosen, carries only the rest of the counter that
-the header return on offer holds. That return then stays on offer, unchanged, until a payload flit takes it or
-an urgent message withdraws it. An urgent message picked in any other cycle carries every counter in full, and
-the return on offer is withdrawn. A spare-room message is picked only while a header return is on offer that no payload flit takes in
-the same cycle. While a spare-room message waits to be placed, the return on offer does not change, and once a
-payload flit has taken it no new one is offered until the message is placed or dropped.
+and any link message picked in the cycle a payload flit is chosen, carries only the rest of the counter that the
+header return on offer holds. That return then stays on offer, unchanged, until a payload flit takes it or an
+urgent message withdraws it. An urgent message picked in any other cycle carries every counter in full, and the
+return on offer is withdrawn. A spare-room message is picked only while a header return is on offer that no
+payload flit takes in the same cycle. While a spare-room message waits to be placed, the return on offer does
+not change, and once a payload flit has taken it no new one is offered until the message is placed or dropped.
 
 Default configuration and wire delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
