@@ -973,8 +973,22 @@ kept-window leg from ``det_slot_i`` (``PNR_KEPT_2``, 2,700 ps) into the stream r
 path from the FIFO's read pointer to ``tx_msg_o`` −18.3 ps, and the worst path −185.3 ps from ``time_i[0]`` to
 ``late_o``, port to port through the two default 40% delays.
 
-``ag_arb`` was started again after ``ag_flit_pack`` was stopped and was still in global placement when the
-release closed, so it has no figure of this release.
+``ag_arb`` was laid out on the RTL of commit 094b978 (37,905 cells and 10,987 um\ :sup:`2` in the flow's
+synthesis, 22 macros), with ``cold_start_i`` and ``link_up_i`` at ``PNR_FLOP_IN``. Its 9,489 ports set the die
+to 680 um a side at 2.4% utilization. Global placement took 39 minutes on six threads, most of it in 16
+routability passes. After detailed placement, with ideal clocks, the worst setup path at WC was -803.4 ps
+from ``tx_valid_i[5]`` (due at ``PNR_PICK_1``) to ``pick_msg_o[630]`` (due at ``PNR_PICK_2``): 625 ps of
+budget against 1,428 ps, of which about 1,000 ps are the buffers and wire between ports on opposite sides of
+the die. Of the 1,419 failing endpoints every one has a port at one end. Between registers the worst setup
+slack was +242.5 ps (into the staged link message), and hold at BC was +38.0 ps, removal +231.0 ps. In clock
+tree synthesis the setup repair stopped at -1,284.9 ps at ``tx_ready_o[4]`` with 680 failing endpoints, and
+the hold repair had grown the area by 20% (setup -1,236.8 ps) when we stopped the run, 90 minutes into the
+step. The hold failures are those of ``ag_stream``: the inputs arrive 156 ps after the ideal clock edge while
+the capture flops see the propagated tree.
+
+The pick handshake budgets therefore cannot be met by a cut whose die is sized for its ports, and the port
+delays do not account for the clock tree. Both are limits of the cut method, and neither was changed in this
+release.
 
 The runs of the release before this one follow, with the settings of their branch unless said otherwise.
 
