@@ -982,7 +982,7 @@ budget against 1,428 ps, of which about 1,000 ps are the buffers and wire betwee
 the die. Of the 1,419 failing endpoints every one has a port at one end. Between registers the worst setup
 slack was +242.5 ps (into the staged link message), and hold at BC was +38.0 ps, removal +231.0 ps. In clock
 tree synthesis the setup repair stopped at -1,284.9 ps at ``tx_ready_o[4]`` with 680 failing endpoints, and
-the hold repair had grown the area by 20% (setup -1,236.8 ps) when we stopped the run, 90 minutes into the
+the hold repair had grown the area by 21% (setup -1,236.8 ps) when we stopped the run, 32 minutes into the
 step. The hold failures are those of ``ag_stream``: the inputs arrive 156 ps after the ideal clock edge while
 the capture flops see the propagated tree.
 

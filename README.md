@@ -286,7 +286,7 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | Deterministic mode is refused on long wires at x8 and x4 | With D + r + 21 at x8 and D + r + 29 at x4, `DET_N` of at most 64 is possible up to about a 36-cycle wire at x8 and 28 at x4 (up to the 40-cycle wire at x16). Above that every write of `DET_N` is refused, as the specification requires. | No. |
 | One cover point is never hit | `make coverage` lists `ag_flit_pack.KeptFallback` in `COV_KNOWN_MISS` (`dv/coverage/coverage.mk`), so it prints KNOWN-MISS and does not fail the target, and fails it once hit. A flagged stream beat is accepted only for a flit with a free kept slot and is picked before that flit is chosen, so it can meet a flit without kept slots only when the link drops between its acceptance and its pick, deterministic mode is switched off before the link comes back, no flit is left to resend, and the open flit is chosen in the cycle the beat is picked. No test arranges this, and it was not shown to be unreachable. Five former cover points are now assertions, argued in the verification document. | No. A coverage gap, not a fault seen. |
 | The stream's acceptance window still depends on the kept pick of the same cycle | The window that `ag_stream` registers as its acceptance for the next cycle (`det_slot_o` of `ag_flit`) counts the flagged beat placed in the same cycle, so one path runs from the stream queue head through the kept pick of `ag_arb`, the packer's free kept slots and `ag_flit`'s compare back into `ag_stream`. Computing the window a cycle ahead would open it a cycle earlier and lengthen the deterministic path by a cycle. The layout cuts now budget the loop to the period (`PNR_KEPT_1` and `PNR_KEPT_2`, layout section of the synthesis notes). Measured: `make synth` of commit 094b978 gives the whole path +1,172.9 ps at WC before placement (33 levels), leaving the packer at 1,665.8 ps and `ag_flit` at 1,766.2 ps. After global routing `ag_flit_pack` meets `next_free_o` at 2,400 ps with +98.5 ps from `pick_kept_i` and +0.3 ps worst (from `keep_i`). `ag_stream` had +239.2 ps from `det_slot_i` after placement and stopped in clock tree synthesis, and `ag_arb` was still in global placement (next row), so no cut of the loop has finished layout and `ag_flit`'s compare is timed by `make synth` only. | Not before placement. A setup failure after layout could accept a beat that finds no kept slot. |
-| Layout has finished on four small cuts only | `make pnr` finished `ag_det_bound`, `ag_sideband` and `ag_time` (RTL 10a4bb8) and `ag_wrr` (RTL bc3e4df, +113.1 ps at WC, +46.5 ps hold at BC) with every net routed, no DRC violation and no negative slack. This release's `ag_flit_pack` run reached global routing with +0.3 ps at WC and +48.1 ps hold at BC and was stopped in the first detailed routing pass at 19.6 GB, so that the test suite had memory. `ag_stream` stopped in clock tree synthesis: its hold repair reached the flow's buffer limit with 5,112 endpoints in violation and setup was −431.1 ps at `tx_msg_o`, because the port delays are taken from the ideal clock edge while the tree is propagated (found on this cut, which is larger than any that finished; the constraint method was not changed). `ag_arb` (RTL 094b978, 37,905 cells in the flow's synthesis) was stopped in clock tree synthesis: after detailed placement, with ideal clocks, its worst setup was −803.4 ps from `tx_valid_i[5]` to `pick_msg_o[630]` (625 ps budget, 1,428 ps of it buffers and wire across the 680 µm die that its 9,489 ports need) with 1,419 failing endpoints, every one with a port at one end (+242.5 ps between registers, +38.0 ps hold and +231.0 ps removal at BC). Clock tree synthesis then left setup at −1,284.9 ps at `tx_ready_o[4]` (680 endpoints) and its hold repair had grown the area by 20% when it was stopped, the port delay problem of `ag_stream`. So the pick handshake budgets of a cut cannot be met on a die sized for its ports, and the port delays ignore the clock tree; neither method was changed in this release. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing in the last release, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. The 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still +864.3 ps at WC after global routing. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut. | Unknown until laid out. |
+| Layout has finished on four small cuts only | `make pnr` finished `ag_det_bound`, `ag_sideband` and `ag_time` (RTL 10a4bb8) and `ag_wrr` (RTL bc3e4df, +113.1 ps at WC, +46.5 ps hold at BC) with every net routed, no DRC violation and no negative slack. This release's `ag_flit_pack` run reached global routing with +0.3 ps at WC and +48.1 ps hold at BC and was stopped in the first detailed routing pass at 19.6 GB, so that the test suite had memory. `ag_stream` stopped in clock tree synthesis: its hold repair reached the flow's buffer limit with 5,112 endpoints in violation and setup was −431.1 ps at `tx_msg_o`, because the port delays are taken from the ideal clock edge while the tree is propagated (found on this cut, which is larger than any that finished; the constraint method was not changed). `ag_arb` (RTL 094b978, 37,905 cells in the flow's synthesis) was stopped in clock tree synthesis: after detailed placement, with ideal clocks, its worst setup was −803.4 ps from `tx_valid_i[5]` to `pick_msg_o[630]` (625 ps budget, 1,428 ps of it buffers and wire across the 680 µm die that its 9,489 ports need) with 1,419 failing endpoints, every one with a port at one end (+242.5 ps between registers, +38.0 ps hold and +231.0 ps removal at BC). Clock tree synthesis then left setup at −1,284.9 ps at `tx_ready_o[4]` (680 endpoints) and its hold repair had grown the area by 21% when it was stopped, the port delay problem of `ag_stream`. So the pick handshake budgets of a cut cannot be met on a die sized for its ports, and the port delays ignore the clock tree; neither method was changed in this release. `ag_regs` (with `det_next_o` from flops) was stopped in detailed routing in the last release, and `ag_rst_sync` stopped in detailed placement on a die too small for it, before the lower bound of the die was added. The 20 other cuts of the list were not run. `ag_train` was not run again, and its best figure is still +864.3 ps at WC after global routing. The own logic of `ag_proto`, `ag_flit`, `ag_lane` and the glue of `ag_top` is in no cut. | Unknown until laid out. |
 | `ag_regs` has not finished layout since its deterministic settings were registered | With `det_next_o` leaving from flops (integration commit 0974543), this release's run has +678.3 ps of setup slack at WC and +25.9 ps of hold slack at BC after global routing, and was stopped in detailed routing before it finished. The worst path is now `paddr_i[6]` to a counter flop (18 levels). The last release's run missed setup by 19.9 ps after global routing on the path from `pstrb_i[0]` to `det_next_o[10]`. | Unknown until routed. |
 | The survivor of a peer reset could take the reset peer's first acks as its own (fixed) | It can happen. A die cold-starts on entering link-up when it already holds the peer's credit and link-up messages. When the reset die enters link-up later than the survivor by more than the survivor's link-up burst and the sideband delay (a ping lost to a bit error alone delays it by 256 cycles), or when one of its own link-up messages is lost and resent 256 cycles later, its first flits with the up flag, which ack sequence 0, reach the survivor before the survivor's cold start. The survivor took header acks with its own up flag clear, so with its unacked flits spanning the wrap through 0 the drop counts of its cold start came out too low. `ag_flit` now takes such headers only while the receive lanes still take the flits of the lost link, as the specification's Replay section now says. A debug copy that printed every header the gate holds back showed such headers in `reset_b:6209` (14 headers acking sequence 0 on the survivor before its cold start, with its unacked flits across the wrap), `reset_a:6101`, `reset_b:62`, `time_die_reset:415`, `sideband_loss:81` and `linkup_loss:91`, and all of them pass with the gate. `reset_b:6209` also passes without the gate, with the same drop counts, so the held-back acks changed nothing there and no test shows the failure or checks the gate directly. | No. Counters only. |
 | A flit tail can go out empty under the round robin | A class that has used its picks is not served while another class with a message and its credits still has picks, even when only the first fits the room left, so the rest of the flit goes out empty and the round continues in the next flit. This is the Arbitration rule that gives shares in proportion to the weights. `wrr_mixed` moves about 0.90 messages per cycle at x16 where the classes alone would fill every slot. A credit link message waits for a flit in which no class with a message and its credits fits, so it is also kept out of such a tail. | No. A rate cost for classes of mixed message lengths. |
