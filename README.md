@@ -164,7 +164,7 @@ delayed lane, with the other lanes' skew on top.
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (run 2,350 s and 2.3 GB, build 353 s and 6.1 GB, netlist of commit 10a4bb8) | `make netlist-x` |
 | One top-level test with die A from the netlist and die B from RTL, stream and coherence traffic both ways | passes with the reference model's checks | not run: the build on commit 10a4bb8's netlist had verilated 21 of its 27 blocks (the largest at 1.7 GB, 3.0 GB for the build) and compiled one after 67 minutes on two jobs of a loaded machine | `make netlist-sim` |
 | `make ci` on 8 cores | aim half an hour | 15 min 42 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 7de948a with an empty HOME, on all eight processors at the lowest priority beside a layout run on six threads and `make synth`: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
-| `make ci` on 2 cores | under 90 minutes | 62 min 59 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 10a4bb8 with an empty HOME, held to two processors (`taskset -c 6,7`) while the other six ran other builds: every check passed, with `replay_axi` a known failure and nine cover points known misses, 0.67 GB peak | `make ci` |
+| `make ci` on 2 cores | under 90 minutes | 43 min 58 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 6f1aaf7 with an empty HOME, held to two processors (`taskset -c 6,7`) while a layout run was held to the other six: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
 
 `make test-top` runs 142 tests and `make test-unit` 61. In `bash .ci/run` on a fresh clone of commit 7de948a every unit test and every top-level test passed but `det_widen_x4`, a known failure, every proof was proved, `make coverage` passed with the figures above and `make mutants-ci` gave 29 killed, 3 proved and 2 waived. The commits after it change only the README, the documents and `.ci/times.tsv`.
 
@@ -298,7 +298,6 @@ column says whether the item can corrupt or lose data or hang the link, as far a
 | Nak words with wrong lanes are tested in one direction only | `nak_lanes_*` flips bits only in die B's nak words towards die A. The receive lanes of both dies are the same RTL, and the lane testbench checks the vote on its own. The flit-mode bit of markers, now read by the same majority, is checked by the lane testbench (`vote`) and not by a top-level test. | No. A test gap. |
 | The wire monitor judges warm link-ups only | The monitor's rule that every flit with the up flag names the restart sequence runs at warm link-ups. After a cold link-up the first flit with the up flag must name 0, and only the replay testbench (`linkup_restart`) checks that. | No. A test gap. |
 | The Cold link-up sentence of the AXI4 ports may be one cycle off | Reading `ag_axi_sub` while the specification was corrected suggested that `arready` rises only in the cycle after the last SLVERR beat first appears, where the specification says a new request may be accepted in the cycle that response is taken. This was found by reading and not simulated. | No. |
-| `make ci` was not timed on two cores in this release | The last two-core run (62 min 59 s, commit 10a4bb8) had 12 fewer top-level tests and 4 fewer unit tests. The runs of this release's eight-core `make ci` add up to 8,469 s against 5,652 s in the last record, partly because the eight runs and a layout shared the machine, so half of that plus the builds may come near the 90-minute target on two cores. | No. A CI time risk on a two-core machine. |
 | Three faults of a broken peer stop a simulation at a design assertion | A payload flit that finds every receive flit buffer busy (the peer broke the pacing rule) fires `ag_flit_recv.PacingKeepsBuffers`, a message that finds its receive store full (the peer broke its credits, or the own credit registers overfill a store) fires `ag_arb.RxNoOverflow`, and a W message whose WLAST disagrees with its burst length fires `ag_axi_mgr.WLastMatches`. The specification gives the outcome of each (dropped and counted as a CRC error, dropped with `ERR_STATUS.rxbuf_overflow`, carried to the far memory), and the hardware behaves so, but a simulation with a faulty peer model stops there. Moving these checks to the sending die was not done. Found by reading. | The first is recovered by replay. The second loses the message. The third gives the far memory a wrong WLAST. |
 | `make synth` times the design before placement only | The timing has ideal wires and clocks and no reset tree, recovery and removal are timed only in layout, and high-fanout nets are not buffered yet (an inverter of the cold-start flag of `ag_train` drives 90 loads with a 969 ps slew on the `kept_window` path of commit bc3e4df). Layout has finished four small cuts only. | Unknown until laid out. |
 | The synthesized netlist has not passed a top-level test | `make netlist-sim` now places the netlist on die A only and verilates every block of 8,000 cells or more into a library of its own, so no Verilator run needs more than 1.7 GB. Its build on the netlist of commit 10a4bb8 had not finished, so the test was not run. A trial build with only `ag_time` of die A from an older unit netlist, verilated as libraries, stopped on the `CtrlOneSlot` assertion of `ag_flit_send` about 114 cycles after reset, and whether the older netlist or the library wrappers caused it was not found. The reset-from-X run (`make netlist-x`) passed on the netlist of commit 10a4bb8, and no planted fault has shown that either test can fail. | Unknown. |
