@@ -146,7 +146,7 @@ delayed lane, with the other lanes' skew on top.
 | Counter difference with unequal delays | half the asymmetry | as predicted, for example 2 cycles at 10 and 7 cycles | `make test-top` (time_asym) |
 | Sync after a corrupted sync flit | retry 1,024 cycles after the launch | resent 1,032 cycles after the corruption, one slave step, every flagged beat exact afterwards | `make test-top` (time_sync_crc) |
 | Receive buffer proof, 8 entries per store, 3 classes: counts, drops and their flag, class order of a tracked message, nothing lost or read twice, entries handed out once, read pick within 3 cycles | unbounded (k-induction) | proved in 377 s inside `make ci` on six cores | `make formal` (rxbuf) |
-| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule, a link message leaving an amount out only while the header offer of that code holds it, unchanged until a header take returns it or a later link message carries it, an urgent link message beside no chosen flit leaving nothing out and withdrawing the offer | unbounded (k-induction) | proved by k-induction of depth 1 in 4 s inside `make formal`, and outside the target in 25 s at 8 entries and in 698 s at 16 entries (depth 1) | `make formal` (credit) |
+| Credit proof, 3 classes, far store of 4 entries, 3-bit counts: credits never negative and within the advertisement, sender plus returns in flight plus far store equal to the advertisement, bubble rule, a link message leaving an amount out only while the header offer of that code holds it, unchanged until a header take returns it or a later link message carries it, an urgent link message beside no chosen flit leaving nothing out and withdrawing the offer | unbounded (k-induction) | proved by k-induction of depth 1 in 5 s inside `make ci`, and outside the target in 25 s at 8 entries and in 698 s at 16 entries (depth 1) | `make formal` (credit) |
 | Weighted round robin proof, 3 requesters, 2-bit weights: a waiting requester is granted within 7 takes by the others, at most its weight of picks per round and its whole weight in a round it waited through | unbounded (PDR) | proved in 1 s inside `make ci`, and the bound of 7 is reached (6 fails) | `make formal` (wrr) |
 | Replay message model, pipeline model | under five minutes each | 2.4 M states in 79 s and 4.6 M states in 175 s on four threads, every variant finds its counterexample | `make model` |
 | Replay proof, two `ag_replay` units at a 4-bit sequence and a window of 4 over a channel that drops flits, headers and nak words: every flit accepted exactly once and in order across the sequence wrap, a resent flit whole, no unacknowledged slot overwritten | unbounded (k-induction) | proved in 15 s (depth 8) inside `make ci` | `make formal` (replay) |
