@@ -417,9 +417,9 @@ module ag_tb_mon
   // OWED CREDITS
   // The sending die owes one credit on a code for every message its ports deliver. A credit link message
   // carries every counter in full, less at most the header return on offer when it is picked. A return it
-  // leaves out stays on offer until a payload flit takes it, at the latest the link message's own flit. The returns of the
-  // earlier flits and the header and link messages of this one therefore cover every message delivered
-  // before the link message was made.
+  // leaves out stays on offer until a payload flit takes it, at the latest the link message's own flit. The
+  // returns of the earlier flits and the header and link messages of this one therefore cover every message
+  // delivered before the link message was made.
   //
   // Make time. The link message goes into the flit being packed, or opens the next one when that closes
   // first. That flit can wait behind a closed flit, the flit on the lanes and a control flit, so the launch
