@@ -217,6 +217,17 @@ on the watchdog (400,000 cycles by default, ``+watchdog=N``). ``make test-top`` 
        x4 on 7, with lane sets and width checked, and with 3 neither die comes up within 60,000 cycles and both
        count failed trainings
      - good lanes and width per training, failed trainings
+   * - ``cold_after``
+     - 806
+     - lanes killed on a live link until three good lanes are left, so every training fails, and restored in
+       a back-off. After each failure both dies are read in back-off: ``STATUS.cold`` is set once the die's
+       own run reaches its ``COLD_AFTER`` (non-zero), or from the next training when the peer was cold in its
+       train request, and ``STATUS.axi_down`` follows it. Two failures under traffic with ``COLD_AFTER`` 3 on
+       die A and 0 on die B, then a warm link-up with no transfer lost. Four more failures: A must turn cold
+       at the third only, so the commit restarted its count, and B at the fourth. Then ``COLD_AFTER`` 0 on A
+       and 2 on B for three failures. Each link-up after a die went cold is cold, with sequence 0 both ways
+       after the last, and every commit clears both flags
+     - cold flags per failure, relink cycles, link-up messages with the cold bit
    * - ``pattern_window``
      - 136
      - two trainings with ``PATTERN_WORDS`` of 63 cycles, in which every scrambled word of one A>B lane has

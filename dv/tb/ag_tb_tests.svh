@@ -488,6 +488,9 @@ class ag_tb_tests;
   // restart at a warm link-up
   `include "tests/ag_tb_test_linkup_restart.svh"
 
+  // cold flag after failed trainings
+  `include "tests/ag_tb_test_cold_after.svh"
+
   // DISPATCH
   task automatic run_test(input string name);
     test_done = 0;
@@ -545,6 +548,7 @@ class ag_tb_tests;
       "pattern_window":  test_pattern_window();
       "locked_ping":     test_locked_ping();
       "lanes_oneway":    test_lanes_oneway();
+      "cold_after":      test_cold_after();
 
       // replay
       "replay_goodput":         test_replay_goodput();

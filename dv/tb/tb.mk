@@ -121,6 +121,9 @@ TB_TESTS += reset_a:6101 reset_b:6209
 # directed tests for cover points
 TB_TESTS += mailbox_training:801 bubble_stop:802 bad_form:803 link_back:804 link_back:1804 link_back:3804 flit_restart:805
 
+# cold flag after failed trainings in a row, COLD_AFTER of 3, 0 and 2
+TB_TESTS += cold_after:806
+
 # Tests that fail on the design as it stands. They run every time, print KNOWN-FAIL and do not fail the
 # target. The README's known-issues list gives the reason for each.
 TB_KNOWN_FAIL := det_widen_x4:442
