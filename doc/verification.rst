@@ -116,6 +116,18 @@ new cap because its slots are full, while the open one behind it is over. Within
 cannot tell an image packed at the old width from one packed over the cap at the new width. The monitor counts
 flit kinds, messages per flit and per class, and the longest run of back-to-back flits at the message cap.
 
+Ping tags. Each ping seen whole must carry the tag after that of the die's previous ping. The ping handed over
+when a die leaves flit mode may be cut on the lanes or never launched, so every exit from flit mode since the
+previous ping allows one more step, and a step of zero always fails. The specification gives no first tag, so
+the first ping after a reset of its die is not judged. Every echo must carry the tag of a ping the other die
+sent whole before the echo's first word and after the ping that the die's previous echo answered. An echo
+answers the newest ping its die received and answers each one once, but a corrupted ping is dropped, so the
+answer may be to an older ping than the last one sent. The pings of each direction are shared through
+``tb_pings`` in the testbench package. Every PASS and FAIL line ends with the counts per direction: pings seen,
+pings judged against the one before, steps above one, echoes judged and echoes of an older ping. A die sets
+its up flag only after an echo of its own ping, so a direction that carried the up flag without a ping of its
+own, or without an echo on the other direction, fails the test.
+
 Port checks. Every cycle, on both dies:
 
 * while ``rst_ni`` is low and in the release cycle and the two after it, every AXI valid and ready output is

@@ -947,6 +947,107 @@ module ag_tb_mon
     return count;
   endfunction
 
+  // PING TAGS
+  // A die's pings carry consecutive tags. The only ping that can go unseen is the one handed over when the
+  // die leaves flit mode, which may be cut on the lanes or never launched, so every exit since the last ping
+  // seen allows the tag one more step. A reset of the die leaves the next tag open.
+  //
+  // An echo answers the newest ping its die has received, and each ping once. Pings can be lost on the way,
+  // so an echo carries the tag of a ping the other die sent whole before it and after the ping of this die's
+  // previous echo, and the oldest such match is taken.
+  localparam int unsigned PingShown = 8;          // failures reported in full
+  localparam int unsigned PingListed = 6;         // pings named in an echo failure
+
+  bit ping_valid;                                 // a ping was seen since the die's last reset
+  logic [7:0] ping_tag;
+  longint unsigned ping_at;
+  int unsigned ping_exits;                        // exits from flit mode since that ping
+  int unsigned pings;                             // seen whole
+  int unsigned ping_judged;                       // judged against the ping before
+  int unsigned ping_skips;                        // of them a step of more than one, across an exit
+  int unsigned ping_failures;
+  int unsigned echoes;                            // seen whole and judged
+  int unsigned echo_older;                        // of them the answer to a ping before the last one sent
+  int unsigned echo_failures;
+  int unsigned echo_next;                         // oldest ping of the other die a new echo may answer
+
+  initial begin
+    ping_valid = 0;
+    ping_tag = '0;
+    ping_at = 0;
+    ping_exits = 0;
+    pings = 0;
+    ping_judged = 0;
+    ping_skips = 0;
+    ping_failures = 0;
+    echoes = 0;
+    echo_older = 0;
+    echo_failures = 0;
+    echo_next = 0;
+    tb_pings[Dir].delete();
+  end
+
+  function automatic void ping_note(input logic [7:0] tag);
+    int unsigned step;
+    string range;
+    pings++;
+    tb_pings[Dir].push_back('{start: flit_start, done: now, tag: tag});
+    if (ping_valid) begin
+      ping_judged++;
+      step = int'(8'(tag - ping_tag));
+      if (step > 1) ping_skips++;
+      if (step == 0 || step > 1 + ping_exits) begin
+        ping_failures++;
+        range = "";
+        if (ping_exits != 0) range = $sformatf(" to %0d", 8'(ping_tag + 8'(1 + ping_exits)));
+        if (ping_failures <= PingShown)
+          mon_error($sformatf({"flit %0d at cycle %0d: ping tag %0d after tag %0d at cycle %0d with %0d exits from ",
+                               "flit mode between, expected %0d%s"}, flits, flit_start, tag, ping_tag, ping_at,
+                              ping_exits, 8'(ping_tag + 1'b1), range));
+      end
+    end
+    ping_valid = 1;
+    ping_tag = tag;
+    ping_at = flit_start;
+    ping_exits = 0;
+  endfunction
+
+  function automatic void echo_note(input logic [7:0] tag);
+    int found;
+    int sent;
+    string listed;
+    echoes++;
+    found = -1;
+    sent = int'(echo_next) - 1;
+    for (int i = int'(echo_next); i < tb_pings[1-Dir].size(); i++) begin
+      if (tb_pings[1-Dir][i].done >= flit_start) break;
+      sent = i;
+      if (found < 0 && tb_pings[1-Dir][i].tag == tag) found = i;
+    end
+    if (found >= 0) begin
+      if (found < sent) echo_older++;
+      echo_next = found + 1;
+      return;
+    end
+
+    echo_failures++;
+    if (echo_failures > PingShown) return;
+    listed = "";
+    for (int i = (sent + 1 > int'(PingListed)) ? sent + 1 - int'(PingListed) : 0; i <= sent; i++) begin
+      if (listed != "") listed = {listed, ", "};
+      listed = {listed, $sformatf("%0d at %0d", tb_pings[1-Dir][i].tag, tb_pings[1-Dir][i].start)};
+    end
+    if (listed == "") listed = "none";
+    mon_error($sformatf({"flit %0d at cycle %0d: echo tag %0d answers no ping sent whole by the other die before ",
+                         "it and after the ping of the previous echo (%0d such pings; last pings sent: %s)"}, flits,
+                        flit_start, tag, sent + 1 - int'(echo_next), listed));
+  endfunction
+
+  function automatic string ping_figures();
+    return $sformatf("pings=%0d judged=%0d skips=%0d echoes=%0d older=%0d", pings, ping_judged, ping_skips, echoes,
+                     echo_older);
+  endfunction
+
 
   // FLIT CHECKS
   function automatic void check_flit();
@@ -1095,6 +1196,8 @@ module ag_tb_mon
         if (msgs != 1 || map.slot[0] != SLOT_HEAD || head[3:0] != CLS_LINK || op == LINK_CREDIT || op > 8'(LINK_READY))
           mon_error($sformatf("flit %0d: control flit with %0d messages, head %02h, operation %0d", flits,
                               msgs, head, op));
+        if (op == LINK_PING) ping_note(flit_byte(slot_byte(0, 2)));
+        if (op == LINK_ECHO) echo_note(flit_byte(slot_byte(0, 2)));
         replay_pointer(hdr);
       end
       default: ;
@@ -1110,6 +1213,7 @@ module ag_tb_mon
 
   function automatic void leave_flit_mode();
     if (mode == MON_FLIT) exit_cut = flit_words != 0 || bad_pending;
+    if (mode == MON_FLIT) ping_exits++;
     if (mode == MON_FLIT && flit_words != 0) cut_flits++;
     if (bad_pending) begin
       cut_flits++;
@@ -1223,6 +1327,7 @@ module ag_tb_mon
 
     if (!rst_ni || word == '0) begin
       leave_flit_mode();
+      if (!rst_ni) ping_valid = 0;
       mode = MON_OFF;
       marker_valid = 0;
       for (int p = 0; p < NumLanes; p++) pattern_pos[p] = 0;

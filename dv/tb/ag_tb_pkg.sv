@@ -121,6 +121,16 @@ package ag_tb_pkg;
   int unsigned tb_msgs_new[NumDirs][16];
   int unsigned tb_credits_back[NumDirs][16];
 
+  // PINGS
+  // Every ping seen whole on the lanes of each direction, oldest first, kept for the echoes of the other one
+  typedef struct {
+    longint unsigned start;     // monitor cycle of the first word
+    longint unsigned done;      // monitor cycle of the last word
+    logic [7:0] tag;
+  } tb_ping_t;
+
+  tb_ping_t tb_pings[NumDirs][$];
+
   // REFERENCE MODEL
   class tb_model;
     tb_item queue[NumDirs*NumChans][$];

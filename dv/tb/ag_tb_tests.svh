@@ -693,10 +693,24 @@ task automatic watchdog();
   repeat (10) @(posedge clk);
 endtask
 
+// A die sets its up flag only after an echo of one of its own pings, so each direction that carried the up
+// flag must show a ping of its own and an echo on the other one.
+function automatic void ping_check();
+  if (u_mon_ab.up_flits != 0 && (u_mon_ab.pings == 0 || u_mon_ba.echoes == 0))
+    tb_error($sformatf("ping tags: die A sent the up flag with %0d pings of its own and %0d echoes from B judged",
+                       u_mon_ab.pings, u_mon_ba.echoes));
+  if (u_mon_ba.up_flits != 0 && (u_mon_ba.pings == 0 || u_mon_ab.echoes == 0))
+    tb_error($sformatf("ping tags: die B sent the up flag with %0d pings of its own and %0d echoes from A judged",
+                       u_mon_ba.pings, u_mon_ab.echoes));
+endfunction
+
 function automatic void finish_test();
+  string tags;
+  ping_check();
+  tags = $sformatf("tags A>B %s B>A %s", u_mon_ab.ping_figures(), u_mon_ba.ping_figures());
   if (tb_errors == 0 && test_done)
-    $display("PASS %s seed=%0d cycles=%0d %s", test_name, seed, cycle, figures);
+    $display("PASS %s seed=%0d cycles=%0d %s %s", test_name, seed, cycle, figures, tags);
   else
-    $display("FAIL %s seed=%0d cycles=%0d errors=%0d %s", test_name, seed, cycle, tb_errors, figures);
+    $display("FAIL %s seed=%0d cycles=%0d errors=%0d %s %s", test_name, seed, cycle, tb_errors, figures, tags);
   $finish;
 endfunction
