@@ -1154,6 +1154,15 @@ Limits
   short of credits. The narrower widths are not tested at the top level.
 * The timing rule for link messages rests on a bound of four flit times and 16 cycles from the pick to the
   launch, which the specification does not give. The pair rule covers only the coherence codes.
+* No test shows that an echo of an older tag is ignored. Within the supported wire delay an echo comes back
+  before its ping is replaced after 256 cycles: we work out at most 223 cycles from the ping's hand-over to
+  its echo at x4 with a 40-cycle wire and 96 UI of skew, with one control message queued ahead on each die.
+  The wait printed by a scratch copy of the RTL was at most 201 cycles over 4,978 echoes (x4, 40-cycle wire,
+  pings and echoes dropped by CRC errors, retrains, ``AM_INTERVAL`` of 1, 16 and 4096). The monitor checks
+  the tags on the lanes instead.
+* ``cold_after`` fails at most four trainings in a row and changes ``COLD_AFTER`` only between rows. A row
+  broken by a restart without a failure (``CTRL.retrain``, a new train request or ``CTRL.link_en``), the
+  saturation of the count and ``STATUS.cold`` outside back-off are not tested.
 * ``replay_limit`` runs at the reset limit of 8 with the replay timeout never reached, so the restarts come from
   naks alone. A limit of 0 (trigger off) and restarts by timeout are not tested against the limit.
 
@@ -1662,9 +1671,11 @@ Planted faults
 test bugs and never part of the design. ``dv/mutants/draw.sh`` drew the lines with ``shuf`` from a fixed seed
 across the built units, half of them in control logic, and picked each fault from a fixed operator list. The
 table was committed before any run. A row leaves it only if it does not build or its line is gone, and later
-draws only add rows. ``dv/mutants/run.sh`` applies each row to a copy of the tree and runs the make target named
-in its row. A fault is killed when the test prints a ``FAIL`` line, which includes the testbench's cycle
-watchdog and a design assertion that stops the run. A build error or a wall-clock time-out is no kill.
+draws only add rows. M36 and M37 were not drawn. They are one-line faults that passed every test in CI, and
+each was added together with the check that kills it. ``dv/mutants/run.sh`` applies each row to a copy of the
+tree and runs the make target named in its row. A fault is killed when the test prints a ``FAIL`` line, which
+includes the testbench's cycle watchdog and a design assertion that stops the run. A build error or a
+wall-clock time-out is no kill.
 
 A fault that survives gets a sharper test or a proof that it changes no output. ``dv/mutants/prove.sh ID``
 applies the fault to its own copy of the RTL and compares the module with and without it. By default eqy
@@ -1723,6 +1734,17 @@ The survivors of the first runs were handled as follows.
        every output in every cycle, the flag apart. The flag differs only in reset and the first cycle after,
        when ``ag_rxbuf`` holds no R message and so does not read it. Lemmas that every other register holds
        the same value in both copies make an induction of depth 1 enough.
+   * - M36
+     - count of failed trainings never advances
+     - It shows only in ``STATUS.cold`` and ``STATUS.axi_down`` after ``COLD_AFTER`` failures in a row and in
+       the kind of the link-up that follows, which no test checked. ``cold_after`` reads both dies' flags in
+       every back-off and kills it at the third failure of die A.
+   * - M37
+     - every ping carries the same tag
+     - The echo takes both halves of the round trip from its own stamps, and within the supported wire delay
+       an echo always comes back before its ping is replaced (see Limits), so the measurement is unchanged.
+       The tags are seen only on the lanes. The wire monitor's ping tag rule kills it in ``link_x16`` and
+       every other test that trains.
 
 Coverage
 --------

@@ -228,7 +228,8 @@ committed before any run. `dv/mutants/run.sh` applies each one to its own copy o
 from one snapshot, and runs the make target or the single top-level test named in its row
 (`test-top:NAME:SEED`). The old text of a row is searched in its file, blanks compared loosely, and the
 occurrence nearest the recorded line is taken, so rows survive moved lines and reformatting. A row whose text
-is gone, or found twice at the same distance, is reported as such and fails the target.
+is gone, or found twice at the same distance, is reported as such and fails the target. M36 and M37 were
+not drawn: they are one-line faults that passed every test in CI, added with the check that kills each.
 
 - A kill is a FAIL line from the test, the testbench's cycle watchdog included. A failed build or a wall-clock
   time-out is not a kill, and neither passes silently.
@@ -272,6 +273,8 @@ is gone, or found twice at the same distance, is reported as such and fails the 
 | M33 | ag_time | killed | reset_b |
 | M34 | ag_time | killed | time_ctrl_sync |
 | M35 | ag_time | killed | link_x16 |
+| M36 | ag_train | killed (it passed every test until `cold_after` was added) | cold_after |
+| M37 | ag_train | killed by the wire monitor's ping tag rule (it passed every test until the rule was added) | link_x16 and every other test |
 
 ## Known issues
 
