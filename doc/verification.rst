@@ -1771,8 +1771,8 @@ listed miss that is met again fails it, so that the list only shrinks.
 Figures
 ~~~~~~~
 
-These are the figures of ``make coverage`` on the 142 top-level and 61 unit runs of ``bash .ci/run`` at
-commit 7de948a. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
+These are the figures of ``make coverage`` on the 143 top-level and 61 unit runs of ``bash .ci/run`` at
+commit 82f0a1e. Every module reaches 90% of its lines and of its branches. ``ag_proto``, ``ag_ram_1p`` and ``ag_pkg`` have no counters,
 because they hold only instances, plain assignments and functions of constants, and the only counters of the
 two CRC modules are in the excluded functions.
 
@@ -1885,8 +1885,8 @@ two CRC modules are in the excluded functions.
      - 100.0% (6 of 6)
      - 0
    * - ``ag_regs``
-     - 96.3% (129 of 134)
-     - 95.2% (139 of 146)
+     - 97.0% (130 of 134)
+     - 95.9% (140 of 146)
      - 0
    * - ``ag_replay``
      - 100.0% (50 of 50)
@@ -1961,8 +1961,8 @@ two CRC modules are in the excluded functions.
      - 100.0% (13 of 13)
      - 7
    * - whole design
-     - 99.0% (1177 of 1189)
-     - 98.3% (1382 of 1406)
+     - 99.1% (1178 of 1189)
+     - 98.4% (1383 of 1406)
      - 115
 
 

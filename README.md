@@ -154,7 +154,7 @@ delayed lane, with the other lanes' skew on top.
 | AXI tracker proof, depth 4, 2-bit IDs, bursts of 1 to 4 beats: responses in acceptance order per ID, the cold link-up drain completing every tracker once in acceptance order, no more than the depth accepted | unbounded (k-induction) | proved in 8 s (depth 3) | `make formal` (axi_track) |
 | Stream release proof, the product's FIFO depth of 4: a flagged beat never shown before its due cycle, shown in it, shown at once when late, and a read that reaches an empty FIFO presented in its arrival cycle | unbounded (PDR) | proved in 125 s | `make formal` (time_release) |
 | Top-level testbench build on 8 cores | at most 4 minutes | not met with the coverage counters: 6 min 37 s on six cores inside `make ci` (137 s before the counters) | `make ci` (tb-build) |
-| Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.0% of lines (1,177 of 1,189) and 98.3% of branches (1,382 of 1,406). Every module at 93.3% or more of both (per module in the verification document), commit 7de948a | `make coverage` |
+| Line and branch coverage, every module and the whole design | 90% of lines and 90% of branches | design 99.1% of lines (1,178 of 1,189) and 98.4% of branches (1,383 of 1,406). Every module at 93.3% or more of both (per module in the verification document), commit 82f0a1e | `make coverage` |
 | Cover points (`AG_COVER`) hit | all 119 | 118 of 119 (same run). `KeptFallback` is in the known issues. Five points of an earlier list were found unreachable and became assertions, with the reason for each in the verification document | `make coverage` |
 | Top-level test run time with the coverage counters | none set | 1.65 to 1.76 times the processor time of the build without counters (three tests side by side) | `make test-top` |
 | Worst setup slack at the slow corner (WC), before placement | 0 ps or more at 3,125 ps | +613.2 ps, no failing endpoint (from `s_axi_rready_i` into the read tracker of `ag_axi_sub`, 25 levels, commit 094b978) | `make synth` |
@@ -163,10 +163,10 @@ delayed lane, with the other lanes' skew on top.
 | `make synth` run time | none set | 12 min 38 s (Yosys 12 min 7 s, 1.31 GB peak) on two cores beside a layout run and the test suite (same run) | `make synth` |
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (run 2,350 s and 2.3 GB, build 353 s and 6.1 GB, netlist of commit 10a4bb8) | `make netlist-x` |
 | One top-level test with die A from the netlist and die B from RTL, stream and coherence traffic both ways | passes with the reference model's checks | not run: the build on commit 10a4bb8's netlist had verilated 21 of its 27 blocks (the largest at 1.7 GB, 3.0 GB for the build) and compiled one after 67 minutes on two jobs of a loaded machine | `make netlist-sim` |
-| `make ci` on 8 cores | aim half an hour | 15 min 42 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 7de948a with an empty HOME, on all eight processors at the lowest priority beside a layout run on six threads and `make synth`: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
+| `make ci` on 8 cores | aim half an hour | 25 min 25 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 82f0a1e with an empty HOME, on all eight processors at the lowest priority with no other load: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
 | `make ci` on 2 cores | under 90 minutes | 43 min 58 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 6f1aaf7 with an empty HOME, held to two processors (`taskset -c 6,7`) while a layout run was held to the other six: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
 
-`make test-top` runs 142 tests and `make test-unit` 61. In `bash .ci/run` on a fresh clone of commit 7de948a every unit test and every top-level test passed but `det_widen_x4`, a known failure, every proof was proved, `make coverage` passed with the figures above and `make mutants-ci` gave 29 killed, 3 proved and 2 waived. The commits after it change only the README, the documents and `.ci/times.tsv`.
+`make test-top` runs 143 tests and `make test-unit` 61. In `bash .ci/run` on a fresh clone of commit 82f0a1e every unit test and every top-level test passed but `det_widen_x4`, a known failure, every proof was proved, `make coverage` passed with the figures above and `make mutants-ci` gave 31 killed, 3 proved and 2 waived. The commits after it change only the README, the documents and `.ci/times.tsv`.
 
 ### Synthesis
 
