@@ -164,7 +164,7 @@ delayed lane, with the other lanes' skew on top.
 | Control outputs known after reset from X, netlist in Icarus | every valid, ready, irq, pready, pslverr, sb_valid and lane output bit | all known in the 1,000 cycles after the release (run 2,350 s and 2.3 GB, build 353 s and 6.1 GB, netlist of commit 10a4bb8) | `make netlist-x` |
 | One top-level test with die A from the netlist and die B from RTL, stream and coherence traffic both ways | passes with the reference model's checks | not run: the build on commit 10a4bb8's netlist had verilated 21 of its 27 blocks (the largest at 1.7 GB, 3.0 GB for the build) and compiled one after 67 minutes on two jobs of a loaded machine | `make netlist-sim` |
 | `make ci` on 8 cores | aim half an hour | 25 min 25 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 82f0a1e with an empty HOME, on all eight processors at the lowest priority with no other load: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
-| `make ci` on 2 cores | under 90 minutes | 43 min 58 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 6f1aaf7 with an empty HOME, held to two processors (`taskset -c 6,7`) while a layout run was held to the other six: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
+| `make ci` on 2 cores | under 90 minutes | 61 min 40 s for `make ci` inside `bash .ci/run` in a fresh clone of commit 82f0a1e with an empty HOME, held to two processors (`taskset -c 6,7`) with no other load: every check passed, with `det_widen_x4` a known failure and `KeptFallback` a known miss | `make ci` |
 
 `make test-top` runs 143 tests and `make test-unit` 61. In `bash .ci/run` on a fresh clone of commit 82f0a1e every unit test and every top-level test passed but `det_widen_x4`, a known failure, every proof was proved, `make coverage` passed with the figures above and `make mutants-ci` gave 31 killed, 3 proved and 2 waived. The commits after it change only the README, the documents and `.ci/times.tsv`.
 
